@@ -1,0 +1,421 @@
+.. ============================================================================
+.. interface.rst : ports, registers, records and occasion protocol
+.. ============================================================================
+
+=============================
+Bingen-SCL Interface
+=============================
+
+1. Overview
+===========
+
+Bingen-SCL is a CRC-aided SCL polar decoder for the NR PDCCH blind search. Soft
+bits of a CORESET arrive on an AXI4-Stream and fill one of two CCE store
+buffers. Firmware programs candidates, payload sizes and RNTIs over APB4 and
+writes GO. The block decodes every candidate of the occasion and writes one
+64-byte record per detection and one end record per occasion into a ring in
+system memory through a 128-bit AXI4 write master, then raises an interrupt.
+
+Two builds exist, selected by the top-level parameter Build (bng_pkg::build_e).
+The ue build matches the CRC against up to four RNTIs. The scan build
+enumerates every candidate position itself and recovers the RNTI from the CRC
+residue. The scan build has no RTL yet, and its registers and records are given
+here so that the ue build reserves them.
+
+2. Ports
+========
+
+The block has one clock and one asynchronous active-low reset. The table below
+lists the ports of bng_top and the value of each output while reset is applied
+and until the first rising clock edge after its release has been synchronized
+(two cycles).
+
+=================  ===  =====  ==============================================  ========
+Port               Dir  Width  Function                                        In reset
+=================  ===  =====  ==============================================  ========
+clk_i              in   1      clock, 384 MHz target
+rst_ni             in   1      asynchronous reset, active low
+s_axis_tvalid_i    in   1      stream beat valid
+s_axis_tready_o    out  1      stream beat accepted                            0
+s_axis_tdata_i     in   64     eight stream LLRs, LLR j in bits 8j+7 to 8j
+s_axis_tkeep_i     in   8      valid LLR bytes of the last beat
+s_axis_tlast_i     in   1      last beat of a fill
+s_axis_tuser_i     in   2      bit 0 first-beat marker, bit 1 buffer index
+psel_i             in   1      APB select
+penable_i          in   1      APB enable
+pwrite_i           in   1      APB write
+paddr_i            in   12     APB byte address
+pwdata_i           in   32     APB write data
+pstrb_i            in   4      APB write strobes (ignored, full words only)
+pprot_i            in   3      APB protection (ignored)
+prdata_o           out  32     APB read data                                   0
+pready_o           out  1      APB ready                                       0
+pslverr_o          out  1      APB error                                       0
+m_axi_awvalid_o    out  1      write address valid                             0
+m_axi_awready_i    in   1      write address ready
+m_axi_awid_o       out  4      write ID, always 0                              0
+m_axi_awaddr_o     out  32     record address                                  0
+m_axi_awlen_o      out  8      burst length, always 3 (4 beats)                3
+m_axi_awsize_o     out  3      beat size, always 4 (16 bytes)                  4
+m_axi_awburst_o    out  2      burst type, always INCR (1)                     1
+m_axi_awcache_o    out  4      always 0 (device non-bufferable)                0
+m_axi_awprot_o     out  3      always 0                                        0
+m_axi_wvalid_o     out  1      write data valid                                0
+m_axi_wready_i     in   1      write data ready
+m_axi_wdata_o      out  128    write data                                      0
+m_axi_wstrb_o      out  16     write strobes, always all ones                  all 1
+m_axi_wlast_o      out  1      last beat of the burst                          0
+m_axi_bvalid_i     in   1      write response valid
+m_axi_bready_o     out  1      write response ready                            0
+m_axi_bid_i        in   4      write response ID (ignored)
+m_axi_bresp_i      in   2      write response, SLVERR or DECERR is an error
+irq_o              out  1      interrupt, active high, level                   0
+=================  ===  =====  ==============================================  ========
+
+The APB slave completes every transfer without wait states (pready_o high in
+the access phase) when out of reset. The stream slave accepts no beat and the
+AXI master starts no transfer while reset is applied. Because the block has one
+clock domain, every port is reset together.
+
+3. Register Map
+===============
+
+Registers are 32 bits wide at word addresses. Reserved bits read as 0 and
+ignore writes. Access types are RO (read only), RW, W1S (write 1 to trigger,
+reads 0), W1C (write 1 to clear), WO (write only, reads 0) and RC (cleared by any
+write). A read of a write-only register returns 0 without error.
+
+PSLVERR is raised, and the register keeps its value, on an access to an
+unmapped address, a write to an RO register, a write of an out-of-range value
+to a field whose range is given, a GO while STATUS.GO_FULL is set, a write to
+RING_BASE or RING_SIZE while the result path is not idle, and an access to a
+scan register in the ue build.
+
+The table below lists the registers.
+
+=======  ==================  ====  =================================================
+Offset   Name                Type  Reset
+=======  ==================  ====  =================================================
+0x000    ID                  RO    0x424E4753
+0x004    BUILD               RO    see fields
+0x008    CTRL                mix   0
+0x00C    GO                  WO    0
+0x010    STATUS              RO    0x00000400
+0x014    IRQ_STATUS          mix   0
+0x018    IRQ_ENABLE          RW    0
+0x01C    OCCASION            RO    0
+0x020    CCE_LLRS            RW    108
+0x024    N_CCE               RW    0
+0x028    FILL_LEN0           RO    0
+0x02C    FILL_LEN1           RO    0
+0x030    SIZE0 to SIZE3      RW    12 (one word each, 0x030 to 0x03C)
+0x040    RNTI0 to RNTI3      RW    0 (one word each, 0x040 to 0x04C)
+0x050    SCAN_AL_MASK        RW    0x1F (scan build only)
+0x054    SCAN_SIZE_MASK      RW    0x1 (scan build only)
+0x058    SCAN_THRESHOLD      RW    0 (scan build only)
+0x05C    SCAN_START          RW    0 (scan build only)
+0x060    RING_BASE           RW    0
+0x064    RING_SIZE           RW    0
+0x068    RING_WR             RO    0
+0x06C    RING_RD             RW    0
+0x070    RING_WATERMARK      RW    0
+0x080    CNT_DECODES         RC    0
+0x084    CNT_EARLY           RC    0
+0x088    CNT_SKIPPED         RC    0
+0x08C    CNT_DETECTIONS      RC    0
+0x090    CNT_DROPPED         RC    0
+0x094    CNT_ABANDONED       RC    0
+0x100    CAND0 to CAND47     RW    0 (one word each, 0x100 to 0x1BC)
+=======  ==================  ====  =================================================
+
+3.1 Fields
+----------
+
+The fields of each register are listed below. A field not listed is reserved.
+
+==================  =======  ====  ============================================
+Register            Bits     Type  Field
+==================  =======  ====  ============================================
+BUILD               0        RO    build, 0 ue, 1 scan
+BUILD               3:1      RO    cores present (1 or 2)
+BUILD               31:16    RO    version, 0x0100
+CTRL                0        W1S   ABORT: abandon the running occasion and
+                                   cancel a pending GO
+CTRL                1        RW    HALT: start no new AXI burst
+CTRL                2        W1S   DISCARD0: clear the valid flag of buffer 0
+CTRL                3        W1S   DISCARD1: clear the valid flag of buffer 1
+GO                  0        WO    BUFFER
+GO                  1        WO    REUSE: start without a new fill
+STATUS              0        RO    BUSY: an occasion is running or its records
+                                   are not yet all queued
+STATUS              1        RO    PENDING: a GO waits for its buffer
+STATUS              3:2      RO    VALID1, VALID0: a completed fill not yet
+                                   consumed
+STATUS              5:4      RO    OWNED1, OWNED0: buffer read by the search
+STATUS              7:6      RO    FILL_DONE1, FILL_DONE0: the last fill ended
+                                   with TLAST, cleared at fill start
+STATUS              9:8      RO    FILLING1, FILLING0
+STATUS              10       RO    AXI_IDLE: no burst outstanding
+STATUS              11       RO    RING_FULL
+STATUS              12       RO    GO_FULL: a GO now would be refused
+STATUS              13       RO    HALTED: HALT set and AXI_IDLE
+IRQ_STATUS          0        W1C   OCC_DONE: an end record was written
+IRQ_STATUS          1        RO    WATERMARK: unread records at least
+                                   RING_WATERMARK (level)
+IRQ_STATUS          2        W1C   ERROR: AXI error response
+IRQ_STATUS          3        W1C   OVERFLOW: fill longer than 16,384 LLRs
+IRQ_STATUS          4        W1C   DROPPED: a beat was dropped
+IRQ_ENABLE          4:0      RW    one enable per IRQ_STATUS bit
+OCCASION            15:0     RO    number of the last accepted GO
+CCE_LLRS            7:0      RW    LLRs per CCE, 16 to 128 in steps of 4
+N_CCE               7:0      RW    CCEs in the CORESET, 0 to 135
+FILL_LENn           14:0     RO    LLRs accepted by the last fill of buffer n
+SIZEn               7:0      RW    payload size A, 12 to 140
+RNTIn               15:0     RW    RNTI value
+RNTIn               31       RW    VALID
+SCAN_AL_MASK        4:0      RW    bit i enables AL 2^i
+SCAN_SIZE_MASK      3:0      RW    bit i enables SIZEi
+SCAN_THRESHOLD      14:0     RW    margin threshold
+SCAN_START          12:0     RW    first position, as scan_pos_t (size index
+                                   1:0, CCE 9:2, AL log2 12:10)
+RING_BASE           31:6     RW    ring base address, 64-byte aligned
+RING_SIZE           15:0     RW    ring slots, 0 disables the ring
+RING_WR             15:0     RO    next slot written
+RING_WR             16       RO    wrap bit
+RING_RD             15:0     RW    next slot read by firmware, below RING_SIZE
+RING_RD             16       RW    wrap bit
+RING_WATERMARK      15:0     RW    0 disables the watermark interrupt
+CNT_*               31:0     RC    saturating count, cleared by a write
+CANDi               7:0      RW    first CCE
+CANDi               10:8     RW    AL log2, 0 to 4 (AL 1 to 16)
+CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
+==================  =======  ====  ============================================
+
+irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered.
+
+The counters count, in order: decodes run, decodes ended early, jobs skipped,
+detections, beats dropped by the stream slave, and unfinished fills discarded
+by a new first beat.
+
+4. Stream Protocol
+==================
+
+A fill writes one CCE store buffer from LLR 0. Its first beat has TUSER bit 0
+set and names the buffer in TUSER bit 1, and its last beat has TLAST. TUSER is
+read on the first beat only. LLRs are saturated to [-31, +31] and stored. The
+fill's length is 8 LLRs per beat, and on the TLAST beat the number of set TKEEP
+bits. TKEEP is ignored on other beats. At TLAST the buffer becomes valid and
+FILL_DONE is set.
+
+A first beat always starts a new fill at LLR 0. An unfinished fill into either
+buffer is then discarded: its buffer is neither valid nor filling, its
+FILL_LEN is 0 and CNT_ABANDONED counts it. A beat without the marker outside a
+fill is accepted, dropped, counted in CNT_DROPPED and sets IRQ_STATUS.DROPPED.
+LLRs past 16,384 in one fill are accepted and dropped and set
+IRQ_STATUS.OVERFLOW, and FILL_LEN stays 16,384.
+
+A first beat is held with TREADY low while its buffer is owned or valid. The
+stream therefore never overwrites a buffer that has not yet been searched. A
+buffer that firmware will not search is released with CTRL.DISCARDn. Beats of a
+fill in progress are accepted at one per cycle.
+
+5. Occasion Protocol
+====================
+
+5.1 GO
+------
+
+A GO write copies the live configuration (CCE_LLRS, N_CCE, SIZE, RNTI, CAND
+and the scan registers) into a pending set, takes the next occasion number
+(OCCASION + 1, modulo 2^16) and sets STATUS.PENDING. Firmware may rewrite the
+live registers at once. The pending occasion starts when its buffer is valid,
+or at once when REUSE is set, and in both cases only while the buffer is not
+filling. At the start the buffer's valid flag is consumed, a running occasion
+is abandoned, and the pending set becomes the running set.
+
+A GO while another GO is pending cancels the pending one. A cancelled GO ends
+with an end record that has the CANCELLED flag and every candidate skipped.
+CTRL.ABORT abandons the running occasion and cancels a pending GO. Up to
+END_QUEUE_DEPTH (4) cancelled end records can wait behind the running
+occasion. A GO that would need a fifth is refused with PSLVERR and changes
+nothing, and STATUS.GO_FULL shows this in advance.
+
+5.2 Jobs
+--------
+
+In the ue build a job is a pair (candidate i, size s) with bit s of CANDi's
+size mask set. Jobs are ordered by AL (highest first), then candidate index,
+then size index. Two jobs with equal (first CCE, AL, size) are merged into one
+decode, reported with the lowest candidate index and a mask of every merged
+candidate. A job is invalid, and is not decoded, when first CCE + AL > N_CCE,
+when its E = AL x CCE_LLRS is smaller than A + 24, or when its last LLR
+((first CCE + AL) x CCE_LLRS) exceeds the buffer's FILL_LEN. The last case
+also sets the SHORT_FILL flag of the end record.
+
+With two cores, core 0 takes jobs from the highest-AL end of the order and
+core 1 from the lowest, each when it has a free channel buffer. The order of
+detection records within an occasion is the order in which decodes complete,
+core 0 first when two complete in the same cycle.
+
+5.3 End of an Occasion
+----------------------
+
+An occasion ends when every job has been issued and has reported, or when it is
+abandoned and every issued job has reported. Jobs not issued are skipped. The
+end record follows every detection record of its occasion. End records are
+written in GO order, and no job of the next occasion starts before the end
+record of the previous one has been queued.
+
+5.4 Buffer Ownership
+--------------------
+
+A buffer is owned from its occasion's start until the scheduler has finished or
+abandoned issuing from it and rate recovery holds no job that reads it,
+whichever occasion the job belongs to. A reuse GO on a buffer that is still
+read by an abandoned occasion's job therefore keeps the buffer owned until that
+job has read its LLRs.
+
+5.5 Ring
+--------
+
+Record r is written to RING_BASE + 64 x RING_WR as one 4-beat INCR burst.
+RING_WR advances, with its wrap bit toggling at RING_SIZE, when the write
+response returns. The ring is full when the unread count, RING_WR - RING_RD
+counting the wrap bits, equals RING_SIZE. While full the DMA waits. Results
+back up into the cores, which stall, so no record is lost. Firmware frees slots
+by writing RING_RD. A write response with SLVERR or DECERR sets IRQ_STATUS.ERROR
+and the slot still counts as written. OCC_DONE is set when the write response
+of an end record returns.
+
+CTRL.HALT stops new bursts. A burst already started completes. STATUS.AXI_IDLE
+is set when no burst is outstanding. The block must be reset only together
+with its interconnect, or after HALT has been set and AXI_IDLE seen.
+
+5.6 Reset
+---------
+
+Reset forgets every occasion, pending GO and cancelled end record, clears both
+valid flags, fill lengths and counters, and sets every register to its reset
+value. The stream slave holds TREADY low, and after reset the first accepted
+beat must carry the marker, otherwise it is dropped. The APB slave completes no
+transfer in reset. The AXI master holds AWVALID and WVALID low.
+
+6. Concurrent Requests
+======================
+
+The table below gives the outcome wherever two requests meet on one resource.
+
+==============================================  ===============================================
+Requests                                        Outcome
+==============================================  ===============================================
+two cores complete in the same cycle            core 0's result is queued first
+GO and TLAST for the same buffer, same cycle    the fill completes, and the pending occasion
+                                                starts on it in a later cycle
+GO while a GO is pending                        the pending GO is cancelled, its end record
+                                                queued after the running occasion's
+GO with REUSE and a first beat for the same     the fill starts, and the occasion starts after
+buffer in the cycle the occasion would start    its TLAST and consumes it
+firmware writes RING_RD while the DMA advances  both take effect, and the unread count uses the
+RING_WR                                         new values in the next cycle
+APB write to a live register after GO           the pending set holds the values before the
+                                                write. APB carries one transfer at a time, so
+                                                the two cannot meet in one cycle
+a first beat in the cycle a buffer is released  the beat is accepted at the earliest in the
+                                                cycle after the release
+ABORT and GO in consecutive writes              the abort applies to the occasions that exist
+                                                before the GO, and the GO becomes pending
+DISCARD of a buffer that is filling or owned    ignored
+==============================================  ===============================================
+
+7. Records
+==========
+
+Each record is 16 little-endian 32-bit words (64 bytes). Word 0 is at the
+lowest address. Word 0 bits 7:0 give the type.
+
+7.1 Detection Record (ue, type 0x01)
+------------------------------------
+
+The table below gives the fields.
+
+=====  =======  ================================================================
+Word   Bits     Field
+=====  =======  ================================================================
+0      7:0      type, 0x01
+0      31:16    occasion number
+1      5:0      candidate index (lowest merged candidate)
+1      10:8     AL log2
+1      23:16    first CCE
+1      24       core
+1      27:26    size index
+2      7:0      payload size A
+2      17:16    RNTI slot
+3      15:0     RNTI
+3      31:16    margin (signed)
+4      31:0     merged-candidate mask, candidates 0 to 31
+5      15:0     merged-candidate mask, candidates 32 to 47
+8-12   all      payload, a_i in word 8 + i/32, bit i mod 32; unused bits 0
+=====  =======  ================================================================
+
+Other words and bits are 0.
+
+7.2 Scan Detection Record (scan, type 0x02)
+-------------------------------------------
+
+As the ue detection record, with word 1 bits 6:0 the scan job index, word 2
+bits 17:16 zero and word 3 the recovered RNTI and the margin. Words 4 and 5 are
+0.
+
+7.3 End Record (type 0x03)
+--------------------------
+
+The table below gives the fields.
+
+=====  =======  ================================================================
+Word   Bits     Field
+=====  =======  ================================================================
+0      7:0      type, 0x03
+0      31:16    occasion number
+1      7:0      decodes run
+1      15:8     decodes ended early
+1      21:16    status flags: 0 CANCELLED, 1 ABANDONED, 2 ABORTED,
+                3 SHORT_FILL, 4 SCAN_LIMIT, 5 REUSED
+2      31:0     skipped mask, candidates 0 to 31 (scan: skipped count)
+3      15:0     skipped mask, candidates 32 to 47 (scan: first position not
+                searched, as SCAN_START)
+4      31:0     invalid mask, candidates 0 to 31 (scan: invalid count)
+5      15:0     invalid mask, candidates 32 to 47
+=====  =======  ================================================================
+
+A candidate is skipped when at least one of its jobs was not issued and
+invalid when at least one of its jobs was invalid. A candidate whose size mask
+is 0 is neither. A cancelled occasion lists every candidate with a nonzero size
+mask as skipped.
+
+8. Errors and Limits
+====================
+
+The table below gives the outcome of each error and limit case.
+
+==============================================  ===============================================
+Case                                            Outcome
+==============================================  ===============================================
+fill longer than 16,384 LLRs                    excess dropped, IRQ_STATUS.OVERFLOW
+beat without first marker outside a fill        dropped, CNT_DROPPED, IRQ_STATUS.DROPPED
+first beat inside an unfinished fill            old fill discarded, CNT_ABANDONED, new fill
+first beat for an owned or valid buffer         stream stalled until released or discarded
+GO before its buffer is filled                  occasion waits, a running occasion continues
+GO during an occasion                           old occasion abandoned once the new one starts,
+                                                its end record, then the new occasion
+GO while another GO waits                       waiting GO cancelled, all-skipped end record
+GO with four cancelled end records waiting      refused with PSLVERR, STATUS.GO_FULL
+candidate outside the CORESET, or E < K         not decoded, listed invalid
+candidate past the buffer's FILL_LEN            not decoded, listed invalid, SHORT_FILL
+no valid RNTI (ue)                              every decode fails, end record written
+more than 96 scan jobs                          excess skipped, SCAN_LIMIT, first position
+                                                not searched reported
+ring full                                       DMA waits, cores stall, nothing lost
+AXI error response                              IRQ_STATUS.ERROR, slot counted
+register value out of range                     PSLVERR, register unchanged
+reset                                           every port idle, all occasions forgotten
+==============================================  ===============================================

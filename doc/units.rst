@@ -1,0 +1,253 @@
+.. ============================================================================
+.. units.rst : unit boundaries, signals and ownership
+.. ============================================================================
+
+===========================
+Bingen-SCL Unit Interfaces
+===========================
+
+1. Structure
+============
+
+bng_top contains the reset synchronizer and the units below, connected by name.
+Types come from bng_pkg. Every valid/ready pair follows the AXI rule: a source
+holds valid and its payload stable until ready is seen, and ready may depend on
+valid. Every unit is reset by the synchronized reset and holds its handshakes
+idle in reset.
+
+The table below lists the units and the state each one owns.
+
+================  ==============================================================
+Unit              State owned
+================  ==============================================================
+bng_regs          live registers, IRQ status and enable, counters, CTRL.HALT
+bng_ingress       CCE store (two one-port RAMs), fill state, valid flags, fill
+                  lengths, fill-done flags
+bng_sched         pending, running and cancelled occasion sets, occasion number,
+                  buffer ownership, job enumeration and covered masks, core
+                  credits, end-record sequencing
+bng_ratrec        one job in progress, its combining buffer and frozen-set builder
+bng_core (x2)     two channel buffers with their frozen masks, node labels, K maps
+                  and job descriptors, the SC datapath, list, CRC state and the
+                  result register
+bng_dma           result FIFO, record formatter, AXI write master, ring pointers
+================  ==============================================================
+
+2. Register File to Scheduler
+=============================
+
+The register file decodes GO and CTRL and passes them as one-cycle pulses,
+together with the live configuration. The scheduler copies the configuration in
+the cycle of the pulse.
+
+==================  =========  ==============================================
+Signal              Dir        Meaning
+==================  =========  ==============================================
+go_i                regs>sch   GO written and accepted (one cycle)
+go_buffer_i         regs>sch   GO.BUFFER of that write
+go_reuse_i          regs>sch   GO.REUSE of that write
+live_cfg_i          regs>sch   occ_config_t, the live registers
+abort_i             regs>sch   CTRL.ABORT written with 1 (one cycle)
+discard_i[1:0]      regs>sch   CTRL.DISCARDn written with 1 (one cycle)
+go_full_o           sch>regs   a GO now would be refused (registered level)
+occasion_o          sch>regs   number of the last accepted GO
+busy_o, pending_o   sch>regs   STATUS.BUSY and STATUS.PENDING
+owned_o[1:0]        sch>regs   STATUS.OWNEDn (same signal as to ingress)
+skipped_inc_o       sch>regs   jobs skipped, added when an end record is
+                               queued (count_inc_t.skipped)
+==================  =========  ==============================================
+
+The register file raises PSLVERR on a GO write while go_full_o is high and does
+not pulse go_i. go_full_o is high when a GO would have to cancel a pending
+occasion while END_QUEUE_DEPTH cancelled end records already wait.
+
+3. Ingress and Scheduler
+========================
+
+Ingress owns the valid flag and the accepted length of each buffer. The
+scheduler owns buffer ownership. A buffer is owned while an occasion is issuing
+jobs from it or rate recovery holds a job that reads it, whichever occasion the
+job belongs to.
+
+=====================  =========  ============================================
+Signal                 Dir        Meaning
+=====================  =========  ============================================
+owned_i[1:0]           sch>ing    buffer owned (registered level)
+valid_clear_i[1:0]     sch>ing    consume valid (occasion start, or DISCARD)
+valid_o[1:0]           ing>sch    TLAST seen and not consumed
+filling_o[1:0]         ing>sch    a fill is in progress (registered)
+fill_start_o[1:0]      ing>sch    a marked beat for the buffer is accepted in
+                                  this cycle (combinational from TVALID)
+fill_len_o[1:0][14:0]  ing>sch    LLRs accepted by the last fill, 0 to 16,384
+fill_done_o[1:0]       ing>regs   STATUS.FILL_DONEn
+overflow_o             ing>regs   one-cycle pulse, LLRs past 16,384 dropped
+dropped_o              ing>regs   one-cycle pulse per dropped beat
+abandoned_o            ing>regs   one-cycle pulse per unfinished fill discarded
+=====================  =========  ============================================
+
+A marked beat for buffer b is accepted only when b is neither owned nor valid.
+An occasion starts on b only when b is not filling and no marked beat for b is
+accepted in the same cycle, so a fill and an occasion start never meet on one
+buffer. valid_clear_i for a buffer that is filling is ignored.
+
+4. CCE Store Read Port
+======================
+
+The CCE store sits in bng_ingress. Rate recovery reads it through one port. The
+read address is a word address (8 LLRs, STORE_ADDR_W bits) and data returns one
+cycle after the request.
+
+=================  =========  ===========================================
+Signal             Dir        Meaning
+=================  =========  ===========================================
+store_rd_i         rr>ing     read request
+store_rd_buffer_i  rr>ing     buffer read
+store_rd_addr_i    rr>ing     word address
+store_rd_data_o    ing>rr     store_word_t, LLR j of the word in bits
+                              6j+5 to 6j
+=================  =========  ===========================================
+
+A read of a buffer that ingress is filling is an assertion failure in ingress.
+
+5. Scheduler to Rate Recovery
+=============================
+
+The scheduler issues one job_t at a time on a valid/ready pair. Rate recovery
+reports which buffers its accepted jobs still read.
+
+================  =========  ============================================
+Signal            Dir        Meaning
+================  =========  ============================================
+job_valid_o       sch>rr     job offered
+job_o             sch>rr     job_t, with core and buffer chosen
+job_ready_i       rr>sch     job accepted
+rr_reading_i[1:0] rr>sch     rate recovery holds a job that reads the
+                             buffer, from the cycle after acceptance until
+                             its last store read has returned
+rr_idle_i         rr>sch     no job accepted and unfinished
+================  =========  ============================================
+
+The scheduler holds a credit count per core, two at reset, one per free channel
+buffer. It decrements the count when it issues a job for that core and
+increments it on the core's chan_release_o. A job is issued for a core only
+while its count is above zero, so rate recovery never waits for a channel
+buffer. Jobs of the next occasion are issued only after the previous occasion's
+end record has been queued.
+
+6. Rate Recovery to Core
+========================
+
+Rate recovery writes into the free channel buffer of the job's core. The core
+chooses which of its two buffers is loaded. load_start_o carries the job
+descriptor and code parameters, so the core can build the K map while LLRs
+arrive. load_done_o carries the frozen mask, and the core then builds the node
+labels. The three strobes go to the core named in job.core only.
+
+===================  =========  ============================================
+Signal               Dir        Meaning
+===================  =========  ============================================
+load_start_o[c]      rr>core    first cycle of a job for core c
+load_job_o           rr>core    core_job_t, valid with load_start_o
+chan_we_o[c]         rr>core    write one word of 8 channel LLRs
+chan_addr_o          rr>core    word address, positions 8a to 8a+7
+chan_data_o          rr>core    chan_word_t, LLR of position 8a+j in lane j
+load_done_o[c]       rr>core    last cycle of the job, every word written
+frozen_o[511:0]      rr>core    frozen mask, bit i for position i (valid with
+                                load_done_o)
+===================  =========  ============================================
+
+Every word below N/8 is written exactly once between load_start_o and
+load_done_o. Words at or above N/8 are not written and not read.
+
+7. Core to DMA and Scheduler
+============================
+
+Each core hands one core_result_t per job, detected or not, on a valid/ready
+pair to the DMA. The scheduler observes the same handshake to count reports.
+
+===================  ==========  ==========================================
+Signal               Dir         Meaning
+===================  ==========  ==========================================
+result_valid_o       core>dma    result offered
+result_o             core>dma    core_result_t
+result_ready_i       dma>core    result accepted
+chan_release_o       core>sch    a channel buffer became free (one cycle)
+===================  ==========  ==========================================
+
+A core whose result waits starts no further job. The channel buffer is
+released when the result is latched into the result register, so the next job
+can be loaded while the result waits.
+
+8. Scheduler to DMA
+===================
+
+The scheduler queues one end_info_t per accepted GO, in GO order, on a
+valid/ready pair (end_valid_o, end_o, end_ready_i). The DMA accepts core 0's
+result first, then core 1's, then an end record, one per cycle, so an end
+record queued after its occasion's last result is written after it.
+
+9. DMA and Register File
+========================
+
+The table below lists the signals between the DMA and the register file.
+
+=====================  ==========  =========================================
+Signal                 Dir         Meaning
+=====================  ==========  =========================================
+ring_base_i            regs>dma    RING_BASE, bits 31 to 6
+ring_size_i            regs>dma    RING_SIZE, slots
+ring_rd_i              regs>dma    RING_RD, index and wrap bit
+ring_reset_i           regs>dma    RING_BASE or RING_SIZE written (pulse)
+halt_i                 regs>dma    CTRL.HALT
+ring_wr_o              dma>regs    RING_WR, index and wrap bit
+ring_full_o            dma>regs    STATUS.RING_FULL
+watermark_o            dma>regs    unread records >= RING_WATERMARK, and
+                                   RING_WATERMARK not 0
+axi_idle_o             dma>regs    STATUS.AXI_IDLE
+dma_idle_o             dma>regs    FIFO empty and no record in progress
+occ_done_o             dma>regs    end record's write response (pulse)
+axi_error_o            dma>regs    error write response (pulse)
+count_o                dma>regs    count_inc_t, decode, early, detection
+=====================  ==========  =========================================
+
+10. Inside the Core
+===================
+
+The core wrapper bng_core instantiates the channel double buffer
+(bng_chanbuf), bng_sc, bng_list and bng_crc. bng_chanbuf holds per buffer the
+512 channel LLRs, the frozen mask, the 1,023 node labels (built by
+bng_sc_label after load_done), the K map (built by bng_crc_kmap after
+load_start) and the core_job_t.
+
+bng_chanbuf presents the buffer being decoded to the datapath as a flat view:
+
+================  =============  ========================================
+Signal            Dir            Meaning
+================  =============  ========================================
+dec_ready_o       chanbuf>sc     a loaded buffer is ready to decode
+dec_start_i       sc>chanbuf     decode of that buffer starts
+dec_llr_o         chanbuf>sc     512 channel LLRs (llr_t)
+dec_frozen_o      chanbuf>sc     512-bit frozen mask
+dec_labels_o      chanbuf>sc     1,023 node labels (node_label_e), heap order
+dec_job_o         chanbuf>all    core_job_t of the buffer being decoded
+dec_kmap_o        chanbuf>crc    164 entries of INFO_W bits, PI(j)
+dec_release_i     crc>chanbuf    result latched, buffer free
+================  =============  ========================================
+
+bng_sc walks the tree and sends each list operation to bng_list as a list_req_t
+on a valid/ready pair. bng_list applies it and broadcasts sel_bcast_t in the
+cycle the new slot order takes effect. bng_sc's pointer tables and partial sums
+in bng_list, and bng_crc's syndromes, masks, flags and decided bits, all move
+through that broadcast in the same cycle. At the end of every leaf with
+information bits bng_sc sends leaf_info_t to bng_crc (leaf_valid), with u given
+per slot in the new order. When the broadcast and leaf_info_t arrive in the
+same cycle the permutation applies first. bng_crc answers, in the cycle after,
+with all_flagged, and bng_sc ends the walk early when it is set. After the last
+leaf bng_sc pulses dec_end with the final metrics valid, and bng_crc makes the
+final choice and latches the result register. bng_list exposes metrics_o
+(L metrics) and active_o to bng_crc.
+
+The selection network bng_list_sort takes 2L candidates, (metric, valid) at
+index 2p + c for parent p and choice c, and after two cycles gives L
+survivors (metric, source index, valid) sorted by (metric, index), so the tie
+rule is the index order. It accepts a new set every cycle.

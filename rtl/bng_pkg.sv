@@ -1,0 +1,375 @@
+// ============================================================================
+// bng_pkg.sv : parameters, types and unit interfaces
+// ============================================================================
+
+package bng_pkg;
+
+  // ==========================================================================
+  // Build
+  // ==========================================================================
+
+  typedef enum logic {
+    BUILD_UE   = 1'b0,
+    BUILD_SCAN = 1'b1
+  } build_e;
+
+  localparam logic [31:0] BNG_ID      = 32'h424E_4753;  // "BNGS"
+  localparam logic [15:0] BNG_VERSION = 16'h0100;
+
+  // Fast leaves off: RATE0 and single-bit leaves only
+  localparam bit FAST_LEAVES = 1'b0;
+
+  // ==========================================================================
+  // Code and list sizes
+  // ==========================================================================
+
+  localparam int unsigned L          = 8;
+  localparam int unsigned LOG_L      = 3;
+  localparam int unsigned N_MAX      = 512;
+  localparam int unsigned LOG_N_MAX  = 9;
+  localparam int unsigned LOG_N_MIN  = 5;
+  localparam int unsigned A_MIN      = 12;
+  localparam int unsigned A_MAX      = 140;
+  localparam int unsigned CRC_LEN    = 24;
+  localparam int unsigned K_MAX      = A_MAX + CRC_LEN;  // 164
+  localparam int unsigned E_MAX      = 2048;
+  localparam int unsigned LEAF_MAX   = 32;  // RATE1 and SPC leaf size limit
+  localparam int unsigned LANE_ELEMS = 64;  // f/g elements per path lane
+  localparam int unsigned TREE_NODES = 2 * N_MAX - 1;  // 1,023
+
+  localparam int unsigned LOG_N_W = 4;
+  localparam int unsigned A_W     = 8;
+  localparam int unsigned K_W     = 8;
+  localparam int unsigned E_W     = 12;
+  localparam int unsigned POS_W   = 9;  // bit position below N_MAX
+  localparam int unsigned SLOT_W  = LOG_L;
+  localparam int unsigned INFO_W  = 8;  // information bit index below K_MAX
+
+  // ==========================================================================
+  // Number formats
+  // ==========================================================================
+
+  localparam int unsigned STREAM_LLR_W = 8;
+  localparam int unsigned STORE_LLR_W  = 6;
+  localparam int unsigned LLR_W        = 8;
+  localparam int signed   STORE_LLR_MAX = 31;
+  localparam int signed   LLR_MAX      = 127;
+  localparam int unsigned METRIC_W     = 16;
+  localparam int unsigned METRIC_BOUND = N_MAX * 127;  // 65,024
+  localparam int unsigned MARGIN_W     = 16;
+
+  typedef logic signed [STORE_LLR_W-1:0] store_llr_t;
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic signed [MARGIN_W-1:0] margin_t;
+
+  // ==========================================================================
+  // Occasion, candidates and RNTIs
+  // ==========================================================================
+
+  localparam int unsigned NUM_CAND    = 48;
+  localparam int unsigned CAND_W      = 7;  // ue candidate or scan job index
+  localparam int unsigned NUM_SIZES   = 4;
+  localparam int unsigned SIZE_IDX_W  = 2;
+  localparam int unsigned NUM_RNTI    = 4;
+  localparam int unsigned RNTI_W      = 16;
+  localparam int unsigned SCAN_JOBS   = 96;
+  localparam int unsigned NUM_AL      = 5;  // AL 1, 2, 4, 8, 16
+  localparam int unsigned AL_LOG2_W   = 3;
+  localparam int unsigned CCE_W       = 8;
+  localparam int unsigned CCE_MAX     = 135;
+  localparam int unsigned OCC_W       = 16;
+  localparam int unsigned NUM_CORES   = 2;
+  localparam int unsigned CORE_W      = 1;
+
+  localparam int unsigned CCE_LLRS_W     = 8;
+  localparam int unsigned CCE_LLRS_MIN   = 16;
+  localparam int unsigned CCE_LLRS_MAX   = 128;
+  localparam int unsigned CCE_LLRS_RESET = 108;
+
+  typedef struct packed {
+    logic [NUM_RNTI-1:0]             valid;
+    logic [NUM_RNTI-1:0][RNTI_W-1:0] value;
+  } rnti_table_t;
+
+  // Candidate descriptor as held in the live, pending and running sets
+  typedef struct packed {
+    logic [NUM_SIZES-1:0] size_mask;
+    logic [AL_LOG2_W-1:0] al_log2;
+    logic [CCE_W-1:0]     first_cce;
+  } cand_desc_t;
+
+  // Scan enumeration position
+  typedef struct packed {
+    logic [AL_LOG2_W-1:0]  al_log2;
+    logic [CCE_W-1:0]      cce;
+    logic [SIZE_IDX_W-1:0] size_idx;
+  } scan_pos_t;
+
+  // Shadowed occasion configuration, copied at GO
+  typedef struct packed {
+    logic [CCE_LLRS_W-1:0]         cce_llrs;
+    logic [CCE_W-1:0]              n_cce;
+    logic [NUM_SIZES-1:0][A_W-1:0] sizes;
+    rnti_table_t                   rntis;
+    logic [NUM_AL-1:0]             scan_al_mask;
+    logic [NUM_SIZES-1:0]          scan_size_mask;
+    logic [MARGIN_W-2:0]           scan_threshold;
+    scan_pos_t                     scan_start;
+    cand_desc_t [NUM_CAND-1:0]     cands;
+  } occ_config_t;
+
+  // ==========================================================================
+  // CCE store
+  // ==========================================================================
+
+  localparam int unsigned STORE_LLRS      = 16384;
+  localparam int unsigned WORD_LLRS       = 8;
+  localparam int unsigned STORE_WORDS     = STORE_LLRS / WORD_LLRS;  // 2,048
+  localparam int unsigned STORE_WORD_W    = WORD_LLRS * STORE_LLR_W;  // 48
+  localparam int unsigned STORE_ADDR_W    = 11;
+  localparam int unsigned STORE_LLR_IDX_W = 15;  // LLR index or count, 0 to 16,384
+  localparam int unsigned NUM_BUFS        = 2;
+
+  typedef logic [WORD_LLRS-1:0][STORE_LLR_W-1:0] store_word_t;
+
+  // ==========================================================================
+  // Rate-matching modes and node labels
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    MODE_REPEAT  = 2'd0,
+    MODE_PUNCTURE = 2'd1,
+    MODE_SHORTEN = 2'd2
+  } rm_mode_e;
+
+  typedef enum logic [2:0] {
+    LABEL_GENERIC = 3'd0,
+    LABEL_RATE0   = 3'd1,
+    LABEL_RATE1   = 3'd2,
+    LABEL_REP     = 3'd3,
+    LABEL_SPC     = 3'd4
+  } node_label_e;
+
+  // ==========================================================================
+  // Job descriptor: scheduler to rate recovery to core
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [OCC_W-1:0]           occasion;
+    logic [CAND_W-1:0]          cand;       // lowest merged candidate, or scan job
+    logic [NUM_CAND-1:0]        merged;     // merged candidates (ue)
+    logic [AL_LOG2_W-1:0]       al_log2;
+    logic [CCE_W-1:0]           first_cce;
+    logic [SIZE_IDX_W-1:0]      size_idx;
+    logic [A_W-1:0]             a;
+    logic [E_W-1:0]             e;
+    logic [STORE_LLR_IDX_W-1:0] llr_start;  // first LLR in the CCE store
+    logic                       buffer;     // CCE store buffer
+    logic [CORE_W-1:0]          core;
+    rnti_table_t                rntis;
+    logic [MARGIN_W-2:0]        threshold;  // scan
+  } job_t;
+
+  // Code parameters found by rate recovery
+  typedef struct packed {
+    logic [LOG_N_W-1:0] n_log2;
+    logic [K_W-1:0]     k;
+    rm_mode_e           mode;
+  } code_t;
+
+  typedef struct packed {
+    job_t  job;
+    code_t code;
+  } core_job_t;
+
+  // ==========================================================================
+  // Rate recovery to core: channel buffer load
+  // ==========================================================================
+
+  localparam int unsigned CHAN_WORDS  = N_MAX / WORD_LLRS;  // 64
+  localparam int unsigned CHAN_ADDR_W = 6;
+
+  typedef logic [WORD_LLRS-1:0][LLR_W-1:0] chan_word_t;
+
+  // ==========================================================================
+  // Core internals: selection, leaf and CRC interfaces
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    LIST_OP_ADD    = 2'd0,  // add delta0 to every active path, no selection
+    LIST_OP_SELECT = 2'd1   // two candidates per active path, select L
+  } list_op_e;
+
+  typedef struct packed {
+    list_op_e                     op;
+    logic [L-1:0][METRIC_W-1:0]   delta0;  // choice 0: bit 0 or unflipped
+    logic [L-1:0][METRIC_W-1:0]   delta1;  // choice 1: bit 1 or flipped
+  } list_req_t;
+
+  // Survivor-to-parent map, broadcast in the cycle it takes effect
+  typedef struct packed {
+    logic [L-1:0]             active;
+    logic [L-1:0][SLOT_W-1:0] parent;
+    logic [L-1:0]             choice;
+  } sel_bcast_t;
+
+  // Information bits of a finished leaf, per slot after the leaf's last round
+  localparam int unsigned LEAF_INFO_MAX = 32;
+  localparam int unsigned LEAF_INFO_W   = 6;
+
+  typedef struct packed {
+    logic [LEAF_INFO_W-1:0]             count;  // 0 to 32
+    logic [L-1:0][LEAF_INFO_MAX-1:0]    u;      // bit 0 is the first decided
+    logic                               last;   // last leaf of the decode
+  } leaf_info_t;
+
+  // ==========================================================================
+  // Core result, latched at the final choice
+  // ==========================================================================
+
+  typedef struct packed {
+    job_t                 job;
+    logic                 detected;
+    logic                 early;
+    logic [1:0]           rnti_slot;
+    logic [RNTI_W-1:0]    rnti;
+    margin_t              margin;
+    logic [A_MAX-1:0]     payload;  // bit i is a_i
+  } core_result_t;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  localparam int unsigned RECORD_BYTES = 64;
+  localparam int unsigned RECORD_W     = 512;
+  localparam int unsigned AXI_DATA_W   = 128;
+  localparam int unsigned AXI_ADDR_W   = 32;
+  localparam int unsigned AXI_ID_W     = 4;
+  localparam int unsigned RECORD_BEATS = RECORD_W / AXI_DATA_W;  // 4
+  localparam int unsigned RING_IDX_W   = 16;
+
+  typedef enum logic [7:0] {
+    REC_UE_DET   = 8'h01,
+    REC_SCAN_DET = 8'h02,
+    REC_END      = 8'h03
+  } record_type_e;
+
+  // End-record status flags
+  localparam int unsigned END_CANCELLED  = 0;  // GO replaced while pending
+  localparam int unsigned END_ABANDONED  = 1;  // stopped by a newer occasion
+  localparam int unsigned END_ABORTED    = 2;  // stopped by CTRL.ABORT
+  localparam int unsigned END_SHORT_FILL = 3;  // a job lay past the fill
+  localparam int unsigned END_SCAN_LIMIT = 4;  // more than 96 scan jobs
+  localparam int unsigned END_REUSED     = 5;  // started by a reuse GO
+
+  // Record words, 16 x 32 bits, word 0 in the lowest address
+  typedef logic [15:0][31:0] record_t;
+
+  // ==========================================================================
+  // Result FIFO entries: cores and scheduler to DMA
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [OCC_W-1:0]    occasion;
+    logic [15:0]         status;
+    logic [7:0]          decodes;
+    logic [7:0]          early;
+    logic [NUM_CAND-1:0] skipped;   // ue mask; scan: count in bits 7:0
+    logic [NUM_CAND-1:0] invalid;   // ue mask; scan: count in bits 7:0
+    scan_pos_t           scan_next; // scan: first position not searched
+  } end_info_t;
+
+  // ==========================================================================
+  // Counter increments to the register file
+  // ==========================================================================
+
+  typedef struct packed {
+    logic       decode;
+    logic       early;
+    logic       detection;
+    logic [6:0] skipped;  // jobs skipped, added at the end record
+    logic       dropped;  // beat dropped by ingress
+    logic       fill_abandoned;
+  } count_inc_t;
+
+  // ==========================================================================
+  // APB and register map
+  // ==========================================================================
+
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  localparam logic [APB_ADDR_W-1:0] REG_ID             = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD          = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL           = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_GO             = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS         = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS     = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE     = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_OCCASION       = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_CCE_LLRS       = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_N_CCE          = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_FILL_LEN0      = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_FILL_LEN1      = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_SIZE0          = 12'h030;  // to 0x03C
+  localparam logic [APB_ADDR_W-1:0] REG_RNTI0          = 12'h040;  // to 0x04C
+  localparam logic [APB_ADDR_W-1:0] REG_SCAN_AL_MASK   = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_SCAN_SIZE_MASK = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_SCAN_THRESHOLD = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_SCAN_START     = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE      = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE      = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_WR        = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_RD        = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_WATERMARK = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DECODES    = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_EARLY      = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SKIPPED    = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DETECTIONS = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DROPPED    = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ABANDONED  = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_CAND0          = 12'h100;  // to 0x1BC
+
+  // CTRL fields
+  localparam int unsigned CTRL_ABORT    = 0;
+  localparam int unsigned CTRL_HALT     = 1;
+  localparam int unsigned CTRL_DISCARD0 = 2;
+  localparam int unsigned CTRL_DISCARD1 = 3;
+
+  // GO fields
+  localparam int unsigned GO_BUFFER = 0;
+  localparam int unsigned GO_REUSE  = 1;
+
+  // STATUS fields
+  localparam int unsigned STATUS_BUSY       = 0;
+  localparam int unsigned STATUS_PENDING    = 1;
+  localparam int unsigned STATUS_VALID0     = 2;
+  localparam int unsigned STATUS_VALID1     = 3;
+  localparam int unsigned STATUS_OWNED0     = 4;
+  localparam int unsigned STATUS_OWNED1     = 5;
+  localparam int unsigned STATUS_FILL_DONE0 = 6;
+  localparam int unsigned STATUS_FILL_DONE1 = 7;
+  localparam int unsigned STATUS_FILLING0   = 8;
+  localparam int unsigned STATUS_FILLING1   = 9;
+  localparam int unsigned STATUS_AXI_IDLE   = 10;
+  localparam int unsigned STATUS_RING_FULL  = 11;
+  localparam int unsigned STATUS_GO_FULL    = 12;
+  localparam int unsigned STATUS_HALTED     = 13;
+
+  // IRQ fields
+  localparam int unsigned IRQ_OCC_DONE  = 0;
+  localparam int unsigned IRQ_WATERMARK = 1;
+  localparam int unsigned IRQ_ERROR     = 2;
+  localparam int unsigned IRQ_OVERFLOW  = 3;
+  localparam int unsigned IRQ_DROPPED   = 4;
+  localparam int unsigned IRQ_W         = 5;
+
+  // End records that may wait behind the running occasion
+  localparam int unsigned END_QUEUE_DEPTH = 4;
+
+  // Result FIFO between the cores, the scheduler and the DMA
+  localparam int unsigned RESULT_FIFO_DEPTH = 4;
+
+endpackage
