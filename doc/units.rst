@@ -174,9 +174,11 @@ result_ready_i       dma>core    result accepted
 chan_release_o       core>sch    a channel buffer became free (one cycle)
 ===================  ==========  ==========================================
 
-A core whose result waits starts no further job. The channel buffer is
-released when the result is latched into the result register, so the next job
-can be loaded while the result waits.
+The channel buffer is released when the result is latched into the result
+register, so the next job can be loaded, and decoded, while the payload is read
+out and the result waits for the DMA. If the result register is still occupied
+when the next decode reaches its final choice, that decode waits there. A core
+whose result cannot leave therefore stalls, and no result is overwritten.
 
 8. Scheduler to DMA
 ===================
@@ -251,3 +253,64 @@ The selection network bng_list_sort takes 2L candidates, (metric, valid) at
 index 2p + c for parent p and choice c, and after two cycles gives L
 survivors (metric, source index, valid) sorted by (metric, index), so the tie
 rule is the index order. It accepts a new set every cycle.
+
+10.1 Core Ports
+---------------
+
+bng_core has the parameters Build (build_e) and CoreId, and the ports below in
+addition to clk_i and rst_ni.
+
+=================  ===  ===================================================
+Port               Dir  Meaning
+=================  ===  ===================================================
+load_start_i       in   section 6, load_start_o of this core
+load_job_i         in   core_job_t
+chan_we_i          in   channel word write
+chan_addr_i        in   word address
+chan_data_i        in   chan_word_t
+load_done_i        in   last cycle of the load
+frozen_i           in   512-bit frozen mask
+result_valid_o     out  section 7
+result_o           out  core_result_t
+result_ready_i     in   section 7
+chan_release_o     out  section 7
+busy_o             out  a decode is in progress
+trace_valid_o      out  a selection broadcast takes effect (debug)
+trace_sel_o        out  sel_bcast_t of that broadcast
+trace_metrics_o    out  the L metrics after renormalization, in new slots
+=================  ===  ===================================================
+
+The trace ports carry no function. The testbench compares them with the
+model's round trace, and synthesis removes them when left open.
+
+10.2 bng_crc Ports
+------------------
+
+The ports below, besides clk_i and rst_ni, connect bng_crc to bng_sc,
+bng_list and bng_chanbuf.
+
+=================  ===  ===================================================
+Port               Dir  Meaning
+=================  ===  ===================================================
+dec_start_i        in   decode starts, seed syndromes and masks from dec_job_i
+dec_job_i          in   core_job_t of the decode
+kmap_i             in   164 x INFO_W, PI(j) for the decode
+sel_valid_i        in   selection broadcast takes effect
+sel_i              in   sel_bcast_t
+leaf_valid_i       in   a leaf with information bits ended
+leaf_i             in   leaf_info_t
+flag_valid_o       out  one cycle after leaf_valid_i
+all_flagged_o      out  with flag_valid_o, every active slot is flagged
+dec_end_i          in   walk finished (normally or early), metrics final
+early_i            in   with dec_end_i, the walk ended early
+metrics_i          in   L metrics from bng_list
+active_i           in   active slots from bng_list
+final_wait_o       out  result register occupied, dec_end_i must wait
+dec_release_o      out  result latched, channel buffer free
+result_valid_o     out  section 7
+result_o           out  core_result_t
+result_ready_i     in   section 7
+=================  ===  ===================================================
+
+bng_sc holds dec_end_i (and early_i) high until final_wait_o is low; the
+result is latched in the first cycle with dec_end_i high and final_wait_o low.
