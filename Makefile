@@ -1,0 +1,100 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and generated tables
+# ============================================================================
+
+VARIANT ?= ue
+SEED    ?= 7
+BUILD   ?= build
+PYTHON  ?= python3
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+
+# Builds with RTL, each listed in rtl/bng_<build>.f
+BUILDS    := ue
+FILE_LIST := rtl/bng_$(VARIANT).f
+SOURCES    = $(filter %.sv,$(shell sed 's://.*::' $(FILE_LIST) 2>/dev/null))
+
+# Until bng_top exists, every module in the file list is checked as a top
+MODULES = $(shell sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $(SOURCES))
+TOP    ?= $(if $(wildcard rtl/bng_top.sv),bng_top,$(MODULES))
+
+CRC_GEN := rtl/gen/gen_crc_tables.py
+CRC_PKG := rtl/bng_crc_tables_pkg.sv
+
+# Test sub-targets run by make test, each logging under $(BUILD)/test
+TESTS := test-tables
+
+.PHONY: lint lint-build elab test $(TESTS) tables model clean variant-check
+
+variant-check:
+	@[ -f $(FILE_LIST) ] || { echo "$(FILE_LIST) not found: the $(VARIANT) build has no RTL yet" >&2; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint:
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory lint-build VARIANT=$$build; done
+	@for build in $(filter-out $(BUILDS),ue scan); do echo "lint: the $$build build has no RTL yet and is not linted"; done
+
+lint-build: variant-check
+	@for top in $(TOP); do \
+	  echo "lint: $(VARIANT) verilator -Wall, top $$top"; \
+	  verilator --lint-only -Wall --quiet --top-module $$top rtl/lint.vlt -f $(FILE_LIST); \
+	done
+	@echo "lint: $(VARIANT) slang -Wextra, top $(TOP)"
+	@slang -q -Wextra -Werror $(addprefix --top ,$(TOP)) -f $(FILE_LIST)
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+
+elab: variant-check
+	@mkdir -p $(BUILD)/elab
+	@for top in $(TOP); do \
+	  echo "elab: $(VARIANT) yosys, top $$top"; \
+	  TOP=$$top FILE_LIST=$(FILE_LIST) yosys -q -l $(BUILD)/elab/$(VARIANT)-$$top.log -c syn/elab.tcl; \
+	done
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+test: variant-check
+	@pass=0; fail=0; \
+	for test in $(TESTS); do \
+	  if $(MAKE) --no-print-directory $$test; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); echo "test: $$test FAILED"; \
+	  fi; \
+	done; \
+	echo "test: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+test-tables:
+	@mkdir -p $(BUILD)/test
+	@$(PYTHON) dv/py/check_tables.py 2>&1 | tee $(BUILD)/test/tables.log
+	@$(PYTHON) $(CRC_GEN) -o $(BUILD)/test/bng_crc_tables_pkg.sv
+	@diff -u $(CRC_PKG) $(BUILD)/test/bng_crc_tables_pkg.sv 2>&1 | tee -a $(BUILD)/test/tables.log || \
+	  { echo "$(CRC_PKG) is out of date, run make tables" | tee -a $(BUILD)/test/tables.log; exit 1; }
+	@echo "$(CRC_PKG) matches $(CRC_GEN)" | tee -a $(BUILD)/test/tables.log
+
+# ----------------------------------------------------------------------------
+# Generated tables and reference model
+# ----------------------------------------------------------------------------
+
+tables:
+	$(PYTHON) $(CRC_GEN) -o $(CRC_PKG)
+
+model:
+	@[ -f model/Makefile ] || { echo "model: model/Makefile not found, the reference model is not in this tree yet" >&2; exit 1; }
+	$(MAKE) -C model
+
+clean:
+	rm -rf -- $(BUILD)
