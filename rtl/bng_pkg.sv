@@ -4,6 +4,9 @@
 
 package bng_pkg;
 
+  // Constant groups are aligned by hand
+  // verilog_format: off
+
   // ==========================================================================
   // Build
   // ==========================================================================
@@ -371,5 +374,7 @@ package bng_pkg;
 
   // Result FIFO between the cores, the scheduler and the DMA
   localparam int unsigned RESULT_FIFO_DEPTH = 4;
+
+  // verilog_format: on
 
 endpackage
