@@ -29,6 +29,8 @@ CRC_PKG := rtl/bng_crc_tables_pkg.sv
 # Test sub-targets run by make test, each logging under $(BUILD)/test
 TESTS := test-tables
 
+include model/model.mk
+
 .PHONY: lint lint-build elab test $(TESTS) tables model clean variant-check
 
 variant-check:

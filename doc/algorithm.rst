@@ -122,8 +122,10 @@ A node of size 1 is RATE0 when frozen and RATE1 when information. A node of
 size 2 with the pattern (frozen, information) is both REP and SPC and is
 labelled REP. Bottom-up, a node of size 2S is RATE0 when both children are
 RATE0, RATE1 when both are RATE1, REP when the left child is RATE0 and the
-right child is REP, SPC when the left child is SPC and the right child is RATE1,
-and GENERIC otherwise. For size 2 the children's labels (size 1) give RATE0,
+right child is REP, SPC when the right child is RATE1 and the left child is SPC
+or a REP node of size 2, and GENERIC otherwise. The last case is needed
+because a size-2 node (frozen, information) is labelled REP although its
+pattern is also SPC. For size 2 the children's labels (size 1) give RATE0,
 RATE1, REP (left RATE0, right RATE1) and GENERIC (left RATE1, right RATE0).
 
 6.2 Leaf Set

@@ -1,0 +1,339 @@
+.. ============================================================================
+.. model.rst : reference model, command line and vector files
+.. ============================================================================
+
+=============================
+Bingen-SCL Reference Model
+=============================
+
+1. Design
+=========
+
+The reference model is written in C and built by ``make model`` into the
+command-line program ``model/bng_model``, the shared object
+``model/build/libbng_model.so`` for the testbenches and a static library for
+the program. It holds the NR polar chain from payload to stream LLRs, the
+fixed-point CA-SCL decoder that follows the algorithm document bit for bit,
+and the double-precision decoder of section 13 of that document. Both decoders
+are one implementation with a fixed-point switch, so they share labels, leaf
+rules, round order, tie rules, CRC and final choice. The fixed-point switch
+adds the saturation of g and of rate recovery, the renormalization after each
+selection round and the 16-bit margin.
+
+The testbenches call the model through the DPI functions declared in
+``model/bng_dpi.h`` and imported by the package ``bng_dpi_pkg``. A job made by
+``bng_dpi_job_new`` with a given seed is frame 0 of the vector stream of that
+seed, so the same frame can be produced by the command line.
+
+The leaf set follows the FAST_LEAVES value given to each decode. The default
+is 0, the leaf set of the RTL.
+
+2. Command Line
+===============
+
+The commands below are provided. Every command exits with a non-zero status
+and a message on a bad option, an invalid job or a damaged vector file.
+
+===========  =================================================================
+Command      Function
+===========  =================================================================
+encode       writes a vector file of random payloads over QPSK and AWGN
+decode       decodes a vector file and prints BLER and false detections
+bler         encodes and decodes in memory and prints errors per SNR point
+far          decodes noise-only frames against four RNTIs
+chain        prints the encoding chain of the cases read from standard input
+latency      prints the decode cost table of ``doc/latency.rst``
+===========  =================================================================
+
+The options are listed in the next table. A frame counts as correct when it is
+detected with the transmitted RNTI and payload. A false detection is a
+detection of a frame that is not correct, and every detection in a noise-only
+file is false.
+
+======================  ============================================================
+Option                  Meaning
+======================  ============================================================
+``--payload A``         payload bits, 12 to 140
+``--e E``               rate-matched length, K to 2,048
+``--rnti R[,R...]``     RNTI of the frames (encode), or up to four RNTIs to test
+                        (decode, default the file RNTI)
+``--snr DB[,DB...]``    Es/N0 in dB, one point for encode and far
+``--frames F``          frames per SNR point
+``--first F0``          first frame index (bler and far), to split a run
+``--seed S``            seed of the vector stream
+``--noise-only``        all-zero codeword without signal (encode)
+``--noiseless``         noiseless LLRs (encode)
+``--fixed``             fixed-point decoder (decode)
+``--double``            double-precision decoder (decode)
+``--fast-leaves 0|1``   leaf set, default 0
+``--list 8``            list size, only 8 is accepted
+``--scan``              scan build of the CRC check (decode)
+``--dump FILE``         one line per frame: detected, correct, early, RNTI, margin
+``--scale X``           quantization scale for trials, default 6
+``-o FILE``             output vector file (encode)
+======================  ============================================================
+
+3. Channel and Quantization
+===========================
+
+3.1 Channel
+-----------
+
+Bits 2i and 2i + 1 are sent on the I and Q rails of one QPSK symbol of unit
+energy. With the received rail value y and s = Es/N0 as a ratio, the exact LLR
+of a bit is llr = 2 sqrt(2) s y, positive for bit 0.
+
+The noise of frame f of seed S comes from xoshiro256** seeded through
+splitmix64 with S and f, and normal samples are drawn by the Marsaglia polar
+method. The logarithm and the dB conversion are computed by the model itself,
+and the library is compiled with ``-ffp-contract=off``, so the vectors do not
+depend on the C library or on FMA contraction. The payload bits are the first
+A draws of the same stream.
+
+The job flags of the DPI and the encode options change the frame as follows.
+
+=============  =============================================================
+Flag           Frame
+=============  =============================================================
+noiseless      llr = +64 or -64, stream LLR +127 or -127
+noise only     all-zero codeword and payload, LLRs of noise alone
+saturated      llr = +64 or -64, stream LLR +127 for bit 0 and -128 for bit 1
+=============  =============================================================
+
+3.2 Quantization
+----------------
+
+The stream LLR is clamp(round(6 llr), -127, +127), with rounding half away
+from zero. The scale of 6 was chosen by decoding the same frames at several
+scales. At the accuracy cases the 1% BLER point lies between Es/N0 = -11 dB
+and -0.7 dB, so one scale has to serve a mean LLR between about 0.16 and 1.7.
+A small scale leaves too few of the 31 store levels for the low-SNR cases,
+while a large one saturates the 6-bit store and the 8-bit internal LLRs at the
+high-SNR cases. The table below gives the frame errors of 3,000 frames (seed 5)
+per case, fixed point against double precision, from an earlier build whose
+noise was drawn by Box-Muller.
+
+=====  ===================  ===================  ===================
+Scale  A=40 E=2048 -12 dB   A=140 E=512 -1.5 dB  A=100 E=1024 -6 dB
+=====  ===================  ===================  ===================
+2      521 / 281            500 / 462            546 / 459
+3      392 / 281            479 / 462            482 / 459
+4      341 / 281            473 / 462            479 / 459
+5      319 / 281            466 / 462            476 / 459
+6      311 / 281            473 / 462            468 / 459
+7      296 / 281            478 / 462            472 / 459
+8      313 / 281            488 / 462            482 / 459
+12     412 / 281            1175 / 462           719 / 459
+16     616 / 281            1914 / 462           1114 / 459
+=====  ===================  ===================  ===================
+
+Scales 5 to 7 cannot be told apart at this frame count. Scale 6 sits in the
+middle of that range.
+
+4. Vector File Format
+=====================
+
+A vector file is a 64-byte header followed by one record per frame. Every
+integer is little-endian and every real is an IEEE 754 double, little-endian.
+The header is laid out as follows.
+
+======  =====  ==========================================================
+Offset  Bytes  Field
+======  =====  ==========================================================
+0       4      magic, the ASCII characters ``BNGV``
+4       4      version, 1
+8       4      A
+12      4      E
+16      4      RNTI of the frames (16 bits used)
+20      4      flags: bit 0 noiseless, bit 1 noise only, bit 2 saturated
+24      4      number of frames F
+28      4      log2 N
+32      4      K
+36      4      rate-matching mode: 0 repetition, 1 puncturing, 2 shortening
+40      8      seed
+48      8      Es/N0 in dB (real)
+56      8      quantization scale (real)
+======  =====  ==========================================================
+
+Each frame record has A + 9E bytes, laid out as follows. The reader rejects a
+file whose N, K or mode differs from its own code setup, or whose length does
+not match F records.
+
+==============  ========  ================================================
+Field           Bytes     Content
+==============  ========  ================================================
+payload         A         one byte per bit a_0 to a_(A-1), value 0 or 1
+stream LLRs     E         signed bytes, stream LLR of e_0 to e_(E-1)
+unquantized     8E        reals, exact LLR of e_0 to e_(E-1)
+==============  ========  ================================================
+
+The fixed-point decode saturates the stream LLRs to [-31, +31] and runs rate
+recovery. The double-precision decode runs its own rate recovery on the
+unquantized LLRs.
+
+5. DPI Functions
+================
+
+The contract functions are declared in ``model/bng_dpi.h``. An index out of
+range aborts the simulation with a message. A decode without detection reads
+-1 as chosen slot and RNTI slot, and a payload bit of such a decode aborts. In
+the scan build a decode counts as detected when an unflagged path is left, the
+RNTI read is the one recovered from the residue, the RNTI slot is -1, and the
+SCAN_THRESHOLD comparison is left to the caller. The functions below are added
+to the contract.
+
+=============================================  ================================
+Function                                       Returns
+=============================================  ================================
+``int bng_dpi_job_a(chandle)``                 A of the job
+``int bng_dpi_job_e(chandle)``                 E of the job
+``int bng_dpi_dec_final_active(chandle)``      active slots at the end
+``int bng_dpi_dec_decided(chandle)``           information bits decided, K
+                                               unless the decode ended early
+``int bng_dpi_dec_leaves_kind(chandle, int)``  leaves of one kind: 0 RATE0,
+                                               1 single bit, 2 REP, 3 RATE1,
+                                               4 SPC
+=============================================  ================================
+
+6. Checks
+=========
+
+6.1 Targets
+-----------
+
+The checks are make targets of ``model/model.mk``. The ones in ``make test``
+are listed below with their run time on this machine.
+
+===================  ==============================================================  ====
+Target               Check                                                           Time
+===================  ==============================================================  ====
+test-model-tables    model tables equal the RTL packages and their generator output  1 s
+test-dpi             Verilator testbench links the package and decodes one job       14 s
+test-chain           C chain equals py3gpp for 4,035 (A, E) cases                    26 s
+test-noiseless       py3gpp vectors at every A and five E, fixed and double, both    28 s
+                     leaf sets, RNTI in slot 2, must all be detected
+test-scl             second decoder in Python against the model, 72 decodes:         4 s
+                     round trace, final state, costs and verdict
+test-peer            py3gpp SC beside the double model, three N=512 cases            20 s
+test-far-model       20,000 noise-only decodes at A=140 and A=40, at most 1 each     21 s
+test-bler-short      1,000 frames at two points of two cases, fixed near double      3 s
+===================  ==============================================================  ====
+
+The chain cases cover every A from 12 to 140 at E values on both sides of the
+puncturing and shortening choice (16K = 7E), of both N rules (8E = 9 x 2^(c-1)
+and 16K = 9E), of 4E = 3N, where the ceiling of the puncturing prefix matters,
+and at repetition up to E = 2,048. The check compares N, mode, the
+CRC-attached block, the frozen set, the codeword and the rate-matched bits.
+
+The full runs are outside ``make test``. ``make bler`` runs the nine accuracy
+cases at 20,000 frames per point and fails when the fixed-point model is more
+than 0.25 dB from the double-precision model at 1% BLER, or when the points do
+not bracket 1%. ``make far`` runs 200,000 noise-only decodes per case and fails
+above 2 detections. ``make latency-table`` rewrites ``doc/latency.rst``.
+
+6.2 Reference Split
+-------------------
+
+The table below gives, for each step of the chain, whether the check uses
+py3gpp 0.6.0 or lines of its own written from TS 38.212.
+
+=================================  ====================================================
+Step                               Reference in the checks
+=================================  ====================================================
+CRC24C, 24 ones and RNTI mask      py3gpp nrCRCEncode over 24 ones and the payload
+N and rate-matching mode           own lines, TS 38.212, sections 5.3.1 and 5.4.1.2
+frozen set without exclusions      py3gpp generate_5g_ranking inside nrPolarEncode
+frozen set with puncturing or      own lines on the py3gpp reliability sequence,
+shortening                         handed to nrPolarEncode in place of its ranking
+input-bit interleaving, encoding   py3gpp nrPolarEncode with iil at n_max = log2 N
+sub-block interleaver              py3gpp subblock_interleaving
+repetition                         py3gpp nrRateMatchPolar
+puncturing and shortening          own lines, bit selection of section 5.4.1.2
+peer decoder                       py3gpp nrRateRecoverPolar (repetitions added) and
+                                   nrPolarDecode (SC, N = 512)
+fixed-point CA-SCL decoder         own lines of ``dv/py/check_scl.py`` from the algorithm
+                                   document, compared through the DPI functions
+=================================  ====================================================
+
+The reliability sequence, sub-block pattern and input-bit interleaver pattern
+of the model are written by ``model/gen_tables.py`` from py3gpp, and the CRC
+tables by the same script from the generator polynomial. The chain check
+therefore does not test these three tables independently of py3gpp.
+test-model-tables compares them with the hand-written RTL packages.
+
+7. Results
+==========
+
+The results below were measured with the fixed-point scale of 6 and FAST_LEAVES
+0.
+
+7.1 BLER
+--------
+
+The table gives the Es/N0 at 1% BLER of ``make bler`` (20,000 frames at each of
+five points, seed 3), by log-linear interpolation.
+
+=====  =====  ========  =========  ======  ======
+A      E      Fixed     Double     Gap     Target
+=====  =====  ========  =========  ======  ======
+40     512    -5.078    -5.112     0.034   0.25
+40     1024   -8.056    -8.089     0.033   0.25
+40     2048   -11.082   -11.133    0.050   0.25
+100    512    -2.078    -2.110     0.032   0.25
+100    1024   -5.073    -5.091     0.019   0.25
+100    2048   -8.054    -8.121     0.067   0.25
+140    512    -0.661    -0.673     0.011   0.25
+140    1024   -3.678    -3.707     0.029   0.25
+140    2048   -6.686    -6.725     0.039   0.25
+=====  =====  ========  =========  ======  ======
+
+Es/N0 values and gaps are in dB. The full run took 7.0 minutes of wall time
+and 11.2 minutes of processor time on eight shared cores.
+
+The same run with FAST_LEAVES 1 (``model/stats.py bler --fast-leaves 1``)
+gave gaps from -0.004 to 0.054 dB. Its double-precision model had the same
+error count as with FAST_LEAVES 0 at each of the 45 points, as expected,
+because rate-1 leaves with L - 1 rounds and SPC leaves with L rounds give the
+same list as bit-by-bit SCL in exact min-sum arithmetic.
+
+7.2 False Alarms
+----------------
+
+The table gives the detections of ``make far`` (200,000 noise-only decodes per
+case at Es/N0 = -4 dB against the RNTIs 0x4601, 0x1234, 0xC001 and 0xFFF0).
+
+=====  =====  =======  ===============  ================  =====
+A      E      Decodes  Fixed detection  Double detection  Limit
+=====  =====  =======  ===============  ================  =====
+140    1024   200,000  0                0                 2
+40     1024   200,000  0                0                 2
+=====  =====  =======  ===============  ================  =====
+
+Every one of these decodes ended early. The run took 2.1 minutes of wall time.
+
+7.3 Floating-Point Peer
+-----------------------
+
+The table gives the frames of ``test-peer`` (200 per case, seed 21) by outcome
+of py3gpp SC and the double-precision SCL model.
+
+=============  ======  ==========  ==========  =======  ========
+Case           Frames  Both right  Both wrong  SC only  SCL only
+=============  ======  ==========  ==========  =======  ========
+A=40 E=512     200     179         0           0        21
+A=40 E=1024    200     180         0           0        20
+A=100 E=1024   200     159         2           0        39
+=============  ======  ==========  ==========  =======  ========
+
+The cases run at -4.5, -7.5 and -5.0 dB. The check fails when fewer than 90%
+of the frames that SC decodes are also decoded by the SCL model.
+
+8. Departures from the Algorithm Document
+=========================================
+
+The bottom-up labelling rule of section 6.1 never yields SPC. A size-2 node
+(frozen, information) is labelled REP, and an SPC parent needs an SPC left
+child, so (F, I, I, I) becomes GENERIC although the position table of that
+section calls it SPC. The model labels every node from the position table
+instead, with a size-2 (F, I) node labelled REP. The RTL must use the same
+labels, or the two leaf sets differ at FAST_LEAVES 1.

@@ -1,0 +1,89 @@
+# ============================================================================
+# model.mk : reference model checks and statistics runs
+# ============================================================================
+
+# Included by the top Makefile, paths from the repository root
+PYTHON ?= python3
+BUILD  ?= build
+
+MODEL_BIN   := model/bng_model
+MODEL_LOG   := $(BUILD)/test
+MODEL_STATS := $(BUILD)/model
+
+MODEL_TESTS := test-model-tables test-dpi test-chain test-noiseless test-scl test-peer test-far-model \
+               test-bler-short
+TESTS       += $(MODEL_TESTS)
+
+.PHONY: model-build $(MODEL_TESTS) bler far latency-table
+
+model-build:
+	@$(MAKE) --no-print-directory -s -C model
+
+# ----------------------------------------------------------------------------
+# Checks in make test
+# ----------------------------------------------------------------------------
+
+test-model-tables: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) model/check_model_tables.py 2>&1 | tee $(MODEL_LOG)/model_tables.log
+	@$(PYTHON) model/gen_tables.py model/build/bng_tables.c
+	@diff -u model/bng_tables.c model/build/bng_tables.c 2>&1 | tee -a $(MODEL_LOG)/model_tables.log || \
+	  { echo "model/bng_tables.c is out of date, run make -C model tables" | tee -a $(MODEL_LOG)/model_tables.log; \
+	    exit 1; }
+	@echo "model/bng_tables.c matches model/gen_tables.py" | tee -a $(MODEL_LOG)/model_tables.log
+
+# The rpath lets the testbench find the shared object without LD_LIBRARY_PATH
+test-dpi: model-build
+	@mkdir -p $(MODEL_LOG)
+	@rm -rf model/build/smoke
+	@set -o pipefail; { \
+	  verilator --binary -Wall --quiet -Mdir model/build/smoke --top-module bng_dpi_smoke \
+	    dv/common/bng_dpi_pkg.sv model/test/bng_dpi_smoke.sv \
+	    -LDFLAGS "-L$(CURDIR)/model/build -lbng_model -Wl,-rpath,$(CURDIR)/model/build" -o bng_dpi_smoke && \
+	  model/build/smoke/bng_dpi_smoke; } 2>&1 | tee $(MODEL_LOG)/dpi.log
+
+test-chain: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) dv/py/check_chain.py --model $(MODEL_BIN) 2>&1 | tee $(MODEL_LOG)/chain.log
+
+test-noiseless: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) dv/py/check_chain.py --model $(MODEL_BIN) --noiseless 2>&1 | \
+	  tee $(MODEL_LOG)/noiseless.log
+
+test-scl: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) dv/py/check_scl.py --lib model/build/libbng_model.so --frames 4 2>&1 | \
+	  tee $(MODEL_LOG)/scl.log
+
+test-peer: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) dv/py/peer_decode.py --model $(MODEL_BIN) 2>&1 | tee $(MODEL_LOG)/peer.log
+
+test-far-model: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames 20000 2>&1 | \
+	  tee $(MODEL_LOG)/far_model.log
+
+test-bler-short: model-build
+	@mkdir -p $(MODEL_LOG)
+	@set -o pipefail; $(PYTHON) model/stats.py bler-short --model $(MODEL_BIN) 2>&1 | \
+	  tee $(MODEL_LOG)/bler_short.log
+
+# ----------------------------------------------------------------------------
+# Full statistics, outside make test
+# ----------------------------------------------------------------------------
+
+bler: model-build
+	@mkdir -p $(MODEL_STATS)
+	@set -o pipefail; $(PYTHON) model/stats.py bler --model $(MODEL_BIN) --frames 20000 2>&1 | \
+	  tee $(MODEL_STATS)/bler.log
+
+far: model-build
+	@mkdir -p $(MODEL_STATS)
+	@set -o pipefail; $(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames 200000 2>&1 | \
+	  tee $(MODEL_STATS)/far.log
+
+latency-table: model-build
+	@$(MODEL_BIN) latency > doc/latency.rst
+	@echo "latency-table: doc/latency.rst written"

@@ -1,0 +1,57 @@
+// ============================================================================
+// bng_dpi_smoke.sv : DPI imports linked into Verilator
+// ============================================================================
+
+module bng_dpi_smoke;
+
+  import bng_dpi_pkg::*;
+
+  initial begin
+    chandle job;
+    chandle dec;
+    chandle copy;
+    int errors;
+    int mismatches;
+
+    errors = 0;
+    mismatches = 0;
+
+    // Noiseless job, RNTI in slot 1
+    job = bng_dpi_job_new(40, 1024, 'h4601, 9, 0.0, JobNoiseless);
+    if (job == null) $fatal(1, "bng_dpi_job_new returned null");
+    if (bng_dpi_job_n_log2(job) != 9 || bng_dpi_job_k(job) != 64) errors++;
+    if (bng_dpi_job_mode(job) != ModeRepetition) errors++;
+
+    dec = bng_dpi_decode(job, 'b0011, 'h1234, 'h4601, 0, 0, 0, 0);
+    if (bng_dpi_dec_detected(dec) != 1 || bng_dpi_dec_rnti_slot(dec) != 1) errors++;
+    if (bng_dpi_dec_rnti(dec) != 'h4601 || bng_dpi_dec_early(dec) != 0) errors++;
+    for (int i = 0; i < 40; i++) begin
+      if (bng_dpi_dec_payload_bit(dec, i) != bng_dpi_job_payload_bit(job, i)) errors++;
+    end
+    if (bng_dpi_dec_rounds(dec) != 64 || bng_dpi_dec_round_active(dec, 63) != 8) errors++;
+    if (bng_dpi_dec_round_metric(dec, 63, 0) != 0) errors++;
+
+    // Stored LLRs pushed back through an empty job give the same channel LLRs
+    copy = bng_dpi_job_empty(40, 1024);
+    for (int i = 0; i < 1024; i++) begin
+      bng_dpi_job_set_store_llr(copy, i, bng_dpi_job_store_llr(job, i));
+    end
+    bng_dpi_job_recover(copy);
+    for (int i = 0; i < 512; i++) begin
+      if (bng_dpi_job_chan_llr(copy, i) != bng_dpi_job_chan_llr(job, i)) mismatches++;
+    end
+
+    // Invalid job
+    if (bng_dpi_job_new(140, 100, 0, 1, 0.0, 0) != null) errors++;
+
+    bng_dpi_dec_free(dec);
+    bng_dpi_job_free(copy);
+    bng_dpi_job_free(job);
+    if (errors != 0 || mismatches != 0) begin
+      $fatal(1, "bng_dpi_smoke: %0d errors, %0d LLR mismatches", errors, mismatches);
+    end
+    $display("bng_dpi_smoke: PASS");
+    $finish;
+  end
+
+endmodule
