@@ -237,8 +237,13 @@ A GO while another GO is pending cancels the pending one. A cancelled GO ends
 with an end record that has the CANCELLED flag and every candidate skipped.
 CTRL.ABORT abandons the running occasion and cancels a pending GO. Up to
 END_QUEUE_DEPTH (4) cancelled end records can wait behind the running
-occasion. A GO that would need a fifth is refused with PSLVERR and changes
-nothing, and STATUS.GO_FULL shows this in advance.
+occasion, and at most seven occasions can be open (accepted, with the end
+record not yet queued). A GO that would need a fifth cancelled record or an
+eighth open occasion is refused with PSLVERR and changes nothing, and
+STATUS.GO_FULL shows this in advance. A GO in the cycle a pending occasion
+could start cancels it. ABANDONED and ABORTED are set only when jobs remained
+unissued. A job already offered to rate recovery when its occasion stops is
+still decoded and reported.
 
 5.2 Jobs
 --------
@@ -388,7 +393,11 @@ Word   Bits     Field
 =====  =======  ================================================================
 
 A candidate is skipped when at least one of its jobs was not issued and
-invalid when at least one of its jobs was invalid. A candidate whose size mask
+invalid when at least one of its jobs was invalid. Jobs outside the CORESET or
+with E < K are found invalid at the start. The fill-length check is made when a
+job is reached, so a job past the fill that was never reached is listed as
+skipped. Two jobs merge only when their size index is equal, so two SIZE
+registers with equal values give separate decodes. A candidate whose size mask
 is 0 is neither. A cancelled occasion lists every candidate with a nonzero size
 mask as skipped.
 

@@ -292,7 +292,7 @@ package bng_pkg;
     logic       decode;
     logic       early;
     logic       detection;
-    logic [6:0] skipped;  // jobs skipped, added at the end record
+    logic [7:0] skipped;  // jobs skipped, added at the end record
     logic       dropped;  // beat dropped by ingress
     logic       fill_abandoned;
   } count_inc_t;

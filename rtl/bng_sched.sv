@@ -1,0 +1,459 @@
+// ============================================================================
+// bng_sched.sv : blind-search scheduler
+// ============================================================================
+
+`include "bng_assert.svh"
+
+module bng_sched
+  import bng_pkg::*;
+#(
+    parameter build_e      Build    = BUILD_UE,
+    parameter int unsigned NumCores = 1,
+    // Skipped jobs reach 192 (48 candidates x 4 sizes), more than
+    // count_inc_t.skipped holds.
+    parameter int unsigned SkippedW = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register file
+    input  logic                       go_i,
+    input  logic                       go_buffer_i,
+    input  logic                       go_reuse_i,
+    input  occ_config_t                live_cfg_i,
+    input  logic                       abort_i,
+    input  logic        [NUM_BUFS-1:0] discard_i,
+    output logic                       go_full_o,
+    output logic        [   OCC_W-1:0] occasion_o,
+    output logic                       busy_o,
+    output logic                       pending_o,
+    output logic        [NUM_BUFS-1:0] owned_o,
+    output logic        [SkippedW-1:0] skipped_inc_o,
+
+    // Ingress
+    output logic [NUM_BUFS-1:0]                      valid_clear_o,
+    input  logic [NUM_BUFS-1:0]                      valid_i,
+    input  logic [NUM_BUFS-1:0]                      filling_i,
+    input  logic [NUM_BUFS-1:0]                      fill_start_i,
+    input  logic [NUM_BUFS-1:0][STORE_LLR_IDX_W-1:0] fill_len_i,
+
+    // Rate recovery
+    output logic                job_valid_o,
+    output job_t                job_o,
+    input  logic                job_ready_i,
+    input  logic [NUM_BUFS-1:0] rr_reading_i,
+    input  logic                rr_idle_i,
+
+    // Cores, results observed on their way to the DMA
+    input logic         [NUM_CORES-1:0] chan_release_i,
+    input logic         [NUM_CORES-1:0] result_valid_i,
+    input logic         [NUM_CORES-1:0] result_ready_i,
+    input core_result_t [NUM_CORES-1:0] result_i,
+
+    // End records to the DMA
+    output logic      end_valid_o,
+    output end_info_t end_o,
+    input  logic      end_ready_i
+);
+
+  // Slots cover every occasion from the oldest unqueued end record to the
+  // pending GO. go_full_o keeps that span below EndSlots.
+  localparam int unsigned EndSlots = 8;
+  localparam int unsigned EndCountW = $clog2(EndSlots) + 1;
+  localparam int unsigned OutstandW = 4;
+  localparam int unsigned ReportW = 2;
+  localparam int unsigned WriteCancel = 0;
+  localparam int unsigned WriteRun = 1;
+  localparam int unsigned WriteDrain = 2;
+  localparam int unsigned NumWrite = 3;
+  localparam int unsigned CountLeaves = 2 ** $clog2(NUM_CAND);
+
+  // ==========================================================================
+  // Occasion state
+  // ==========================================================================
+
+  logic        [    OCC_W-1:0] occasion_q;
+
+  logic                        pend_valid_q;
+  occ_config_t                 pend_cfg_q;
+  logic                        pend_buffer_q;
+  logic                        pend_reuse_q;
+
+  logic                        run_valid_q;
+  logic        [    OCC_W-1:0] run_occ_q;
+  logic                        run_buffer_q;
+  logic                        run_reuse_q;
+
+  logic                        drain_valid_q;
+  logic        [    OCC_W-1:0] drain_occ_q;
+  logic        [         15:0] drain_status_q;
+  logic        [ NUM_CAND-1:0] drain_skipped_q;
+  logic        [ NUM_CAND-1:0] drain_invalid_q;
+  logic        [ SkippedW-1:0] drain_skipped_jobs_q;
+
+  logic        [OutstandW-1:0] outstanding_q;
+  logic        [          7:0] decodes_q;
+  logic        [          7:0] early_q;
+
+  logic        [EndCountW-1:0] open_q;
+  logic        [EndCountW-1:0] cancelled_q;
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  logic                        start;
+  logic                        cancel;
+  logic                        stop;
+  logic                        run_end;
+  logic                        run_holds;
+  logic                        run_to_drain;
+  logic                        run_record;
+  logic                        drain_record;
+  logic        [    OCC_W-1:0] head_occ;
+
+  logic                        enum_offer;
+  logic                        enum_remaining;
+  logic        [ NUM_CAND-1:0] enum_skipped;
+  logic        [ SkippedW-1:0] enum_skipped_jobs;
+  logic        [ NUM_CAND-1:0] enum_invalid;
+  logic                        enum_short_fill;
+
+  // A fill that starts in this cycle wins over the occasion start, which
+  // then waits for the fill to end.
+  assign start = pend_valid_q && !go_i && !abort_i &&
+                 !filling_i[pend_buffer_q] && !fill_start_i[pend_buffer_q] &&
+                 (valid_i[pend_buffer_q] || pend_reuse_q);
+
+  assign cancel = pend_valid_q && (go_i || abort_i);
+  assign stop = run_valid_q && (start || abort_i);
+  assign run_end = run_valid_q && (stop || !enum_remaining);
+  assign run_holds = run_valid_q && !drain_valid_q && run_occ_q == head_occ;
+
+  // Reports from the cores
+  logic [  ReportW-1:0] reports;
+  logic [  ReportW-1:0] early_reports;
+  logic [OutstandW-1:0] outstanding_next;
+  logic [          7:0] decodes_next;
+  logic [          7:0] early_next;
+
+  always_comb begin
+    reports       = '0;
+    early_reports = '0;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (result_valid_i[core] && result_ready_i[core]) begin
+        reports += ReportW'(1);
+        early_reports += ReportW'(result_i[core].early);
+      end
+    end
+  end
+
+  assign outstanding_next = outstanding_q + OutstandW'(enum_offer) - OutstandW'(reports);
+  assign decodes_next     = decodes_q + 8'(reports);
+  assign early_next       = early_q + 8'(early_reports);
+
+  assign run_to_drain     = run_end && run_holds && outstanding_next != '0;
+  assign run_record       = run_end && !run_to_drain;
+  assign drain_record     = drain_valid_q && outstanding_next == '0;
+
+  // ==========================================================================
+  // End records
+  // ==========================================================================
+
+  logic      [NumWrite-1:0]               wr_valid;
+  end_info_t [NumWrite-1:0]               wr_info;
+  logic      [NumWrite-1:0][SkippedW-1:0] wr_skipped_jobs;
+  logic      [        15:0]               run_status;
+  logic                                   emit;
+  logic                                   emit_cancelled;
+  logic      [SkippedW-1:0]               emit_skipped_jobs;
+
+  function automatic logic [SkippedW-1:0] count_sizes(cand_desc_t [NUM_CAND-1:0] cands);
+    logic [CountLeaves-1:0][SkippedW-1:0] sum;
+    for (int unsigned c = 0; c < CountLeaves; c++) begin
+      sum[c] = '0;
+      if (c < NUM_CAND) begin
+        for (int unsigned s = 0; s < NUM_SIZES; s++) begin
+          sum[c] += SkippedW'(cands[c].size_mask[s]);
+        end
+      end
+    end
+    for (int unsigned width = CountLeaves / 2; width > 0; width >>= 1) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        sum[i] = sum[2*i] + sum[2*i+1];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  // The abandoned and aborted flags mark an occasion that still had jobs to
+  // issue when it was stopped.
+  always_comb begin
+    run_status                 = '0;
+    run_status[END_ABANDONED]  = stop && start && enum_remaining;
+    run_status[END_ABORTED]    = stop && abort_i && enum_remaining;
+    run_status[END_SHORT_FILL] = enum_short_fill;
+    run_status[END_REUSED]     = run_reuse_q;
+  end
+
+  always_comb begin
+    wr_valid                                   = '0;
+    wr_info                                    = '0;
+    wr_skipped_jobs                            = '0;
+
+    // Cancelled GO
+    wr_valid[WriteCancel]                      = cancel;
+    wr_info[WriteCancel].occasion              = occasion_q;
+    wr_info[WriteCancel].status[END_CANCELLED] = 1'b1;
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      wr_info[WriteCancel].skipped[c] = |pend_cfg_q.cands[c].size_mask;
+    end
+    wr_skipped_jobs[WriteCancel] = count_sizes(pend_cfg_q.cands);
+
+    // Running occasion that ends with no job outstanding
+    wr_valid[WriteRun]           = run_record;
+    wr_info[WriteRun].occasion   = run_occ_q;
+    wr_info[WriteRun].status     = run_status;
+    wr_info[WriteRun].decodes    = run_holds ? decodes_next : '0;
+    wr_info[WriteRun].early      = run_holds ? early_next : '0;
+    wr_info[WriteRun].skipped    = enum_skipped;
+    wr_info[WriteRun].invalid    = enum_invalid;
+    wr_skipped_jobs[WriteRun]    = enum_skipped_jobs;
+
+    // Stopped occasion whose last job has reported
+    wr_valid[WriteDrain]         = drain_record;
+    wr_info[WriteDrain].occasion = drain_occ_q;
+    wr_info[WriteDrain].status   = drain_status_q;
+    wr_info[WriteDrain].decodes  = decodes_next;
+    wr_info[WriteDrain].early    = early_next;
+    wr_info[WriteDrain].skipped  = drain_skipped_q;
+    wr_info[WriteDrain].invalid  = drain_invalid_q;
+    wr_skipped_jobs[WriteDrain]  = drain_skipped_jobs_q;
+  end
+
+  bng_sched_endq #(
+      .Depth    (EndSlots),
+      .NumWrite (NumWrite),
+      .JobCountW(SkippedW)
+  ) u_endq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .wr_valid_i         (wr_valid),
+      .wr_info_i          (wr_info),
+      .wr_skipped_jobs_i  (wr_skipped_jobs),
+      .end_valid_o        (end_valid_o),
+      .end_o              (end_o),
+      .end_ready_i        (end_ready_i),
+      .head_occasion_o    (head_occ),
+      .emit_o             (emit),
+      .emit_cancelled_o   (emit_cancelled),
+      .emit_skipped_jobs_o(emit_skipped_jobs)
+  );
+
+  // ==========================================================================
+  // Job enumeration
+  // ==========================================================================
+
+  logic issue;
+
+  assign issue = run_holds && !stop;
+
+  if (Build == BUILD_UE) begin : gen_ue_enum
+    bng_sched_enum #(
+        .NumCores (NumCores),
+        .JobCountW(SkippedW)
+    ) u_enum (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .start_i         (start),
+        .start_cfg_i     (pend_cfg_q),
+        .start_fill_len_i(fill_len_i[pend_buffer_q]),
+        .run_occasion_i  (run_occ_q),
+        .run_buffer_i    (run_buffer_q),
+        .issue_i         (issue),
+        .flush_i         (stop),
+        .chan_release_i  (chan_release_i),
+        .job_valid_o     (job_valid_o),
+        .job_o           (job_o),
+        .job_ready_i     (job_ready_i),
+        .offer_o         (enum_offer),
+        .remaining_o     (enum_remaining),
+        .skipped_o       (enum_skipped),
+        .skipped_jobs_o  (enum_skipped_jobs),
+        .invalid_o       (enum_invalid),
+        .short_fill_o    (enum_short_fill)
+    );
+  end
+
+  // ==========================================================================
+  // Occasion registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occasion_q           <= '0;
+      pend_valid_q         <= 1'b0;
+      pend_buffer_q        <= 1'b0;
+      pend_reuse_q         <= 1'b0;
+      run_valid_q          <= 1'b0;
+      run_occ_q            <= '0;
+      run_buffer_q         <= 1'b0;
+      run_reuse_q          <= 1'b0;
+      drain_valid_q        <= 1'b0;
+      drain_occ_q          <= '0;
+      drain_status_q       <= '0;
+      drain_skipped_q      <= '0;
+      drain_invalid_q      <= '0;
+      drain_skipped_jobs_q <= '0;
+      outstanding_q        <= '0;
+      decodes_q            <= '0;
+      early_q              <= '0;
+      open_q               <= '0;
+      cancelled_q          <= '0;
+    end else begin
+      // Pending set
+      if (go_i) begin
+        occasion_q    <= occasion_q + OCC_W'(1);
+        pend_valid_q  <= 1'b1;
+        pend_buffer_q <= go_buffer_i;
+        pend_reuse_q  <= go_reuse_i;
+      end else if (abort_i || start) begin
+        pend_valid_q <= 1'b0;
+      end
+
+      // Running set
+      if (start) begin
+        run_valid_q  <= 1'b1;
+        run_occ_q    <= occasion_q;
+        run_buffer_q <= pend_buffer_q;
+        run_reuse_q  <= pend_reuse_q;
+      end else if (run_end) begin
+        run_valid_q <= 1'b0;
+      end
+
+      // Draining set
+      if (run_to_drain) begin
+        drain_valid_q        <= 1'b1;
+        drain_occ_q          <= run_occ_q;
+        drain_status_q       <= run_status;
+        drain_skipped_q      <= enum_skipped;
+        drain_invalid_q      <= enum_invalid;
+        drain_skipped_jobs_q <= enum_skipped_jobs;
+      end else if (drain_record) begin
+        drain_valid_q <= 1'b0;
+      end
+
+      // Report counts of the occasion holding jobs
+      outstanding_q <= outstanding_next;
+      if (drain_record || (run_record && run_holds)) begin
+        decodes_q <= '0;
+        early_q   <= '0;
+      end else begin
+        decodes_q <= decodes_next;
+        early_q   <= early_next;
+      end
+
+      // End records not yet queued
+      open_q      <= open_q + EndCountW'(go_i) - EndCountW'(emit);
+      cancelled_q <= cancelled_q + EndCountW'(cancel) - EndCountW'(emit_cancelled);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go_i) begin
+      pend_cfg_q <= live_cfg_i;
+    end
+  end
+
+  // ==========================================================================
+  // Status and buffer ownership
+  // ==========================================================================
+
+  logic                 run_valid_next;
+  logic                 run_buffer_next;
+  logic                 pend_valid_next;
+  logic [EndCountW-1:0] open_next;
+  logic [EndCountW-1:0] cancelled_next;
+  logic [ NUM_BUFS-1:0] owned_next;
+
+  assign run_valid_next  = start || (run_valid_q && !run_end);
+  assign run_buffer_next = start ? pend_buffer_q : run_buffer_q;
+  assign pend_valid_next = go_i || (pend_valid_q && !abort_i && !start);
+  assign open_next       = open_q + EndCountW'(go_i) - EndCountW'(emit);
+  assign cancelled_next  = cancelled_q + EndCountW'(cancel) - EndCountW'(emit_cancelled);
+
+  // Ownership uses the next running set, so a buffer is owned from the cycle
+  // after its start, and the offered job until the cycle after acceptance,
+  // when rate recovery reports its reads.
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
+      owned_next[buffer] = (run_valid_next && run_buffer_next == buffer[0]) ||
+                           (job_valid_o && job_o.buffer == buffer[0]) ||
+                           rr_reading_i[buffer];
+    end
+  end
+
+  // Consume valid
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
+      valid_clear_o[buffer] = (start && pend_buffer_q == buffer[0]) ||
+                              (discard_i[buffer] && !owned_o[buffer] && !filling_i[buffer]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_o       <= '0;
+      go_full_o     <= 1'b0;
+      busy_o        <= 1'b0;
+      skipped_inc_o <= '0;
+    end else begin
+      owned_o <= owned_next;
+      go_full_o     <= (pend_valid_next && cancelled_next >= EndCountW'(END_QUEUE_DEPTH)) ||
+                       open_next >= EndCountW'(EndSlots - 1);
+      busy_o <= open_next > EndCountW'(pend_valid_next);
+      skipped_inc_o <= emit_skipped_jobs;
+    end
+  end
+
+  assign occasion_o = occasion_q;
+  assign pending_o  = pend_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `BNG_ASSERT_KNOWN(GoKnown, go_i)
+  `BNG_ASSERT_KNOWN(AbortKnown, abort_i)
+  `BNG_ASSERT_KNOWN(StatusKnown, {go_full_o, busy_o, pending_o, owned_o, valid_clear_o})
+  `BNG_ASSERT(GoNotWhenFull, go_i |-> !go_full_o)
+  `BNG_ASSERT(GoAbortApart, !(go_i && abort_i))
+  `BNG_ASSERT(OpenInRange, open_q < EndCountW'(EndSlots))
+  `BNG_ASSERT(OwnedNotFilling, (owned_o & filling_i) == '0)
+  `BNG_ASSERT(DrainNeedsFreeSlot, run_to_drain |-> !drain_valid_q)
+  `BNG_ASSERT(
+      OutstandingNoUnderflow,
+      (OutstandW + 1)'(outstanding_q) + (OutstandW + 1)'(enum_offer) >= (OutstandW + 1)'(reports))
+  `BNG_ASSERT(OutstandingNoOverflow, outstanding_q < OutstandW'(2 ** OutstandW - 1))
+  `BNG_ASSERT(OfferOnlyWhenHolding, enum_offer |-> run_holds)
+  `BNG_ASSERT(JobsOnlyWhenIssuing, job_valid_o |-> job_o.occasion == head_occ)
+  `BNG_ASSERT(RrIdleNotReading, rr_idle_i |-> rr_reading_i == '0)
+
+  // Issue and read overlap: the buffer of an accepted job is read by rate
+  // recovery from the next cycle, and stays owned throughout.
+  `BNG_ASSERT(AcceptThenReading, (job_valid_o && job_ready_i) |=> rr_reading_i[$past(job_o.buffer)])
+  `BNG_ASSERT(AcceptKeepsOwned, (job_valid_o && job_ready_i) |=> owned_o[$past(job_o.buffer)])
+  `BNG_ASSERT(RunOwnsBuffer, run_valid_q |-> owned_o[run_buffer_q])
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_report_checks
+    if (core < NumCores) begin : gen_present
+      `BNG_ASSERT(ReportOfHead,
+                  (result_valid_i[core] && result_ready_i[core]) |->
+                  (result_i[core].job.occasion == head_occ && outstanding_q != '0))
+      `BNG_ASSERT_STABLE(ResultStable, result_valid_i[core], result_ready_i[core], result_i[core])
+    end else begin : gen_absent
+      `BNG_ASSERT(AbsentCoreQuiet, !result_valid_i[core] && !chan_release_i[core])
+    end
+  end
+
+endmodule
