@@ -27,8 +27,8 @@ here so that the ue build reserves them.
 
 The block has one clock and one asynchronous active-low reset. The table below
 lists the ports of bng_top and the value of each output while reset is applied
-and until the first rising clock edge after its release has been synchronized
-(two cycles).
+and until the synchronized reset is released, at the third rising clock edge
+after rst_ni rises.
 
 =================  ===  =====  ==============================================  ========
 Port               Dir  Width  Function                                        In reset
@@ -86,10 +86,15 @@ reads 0), W1C (write 1 to clear), WO (write only, reads 0) and RC (cleared by an
 write). A read of a write-only register returns 0 without error.
 
 PSLVERR is raised, and the register keeps its value, on an access to an
-unmapped address, a write to an RO register, a write of an out-of-range value
-to a field whose range is given, a GO while STATUS.GO_FULL is set, a write to
-RING_BASE or RING_SIZE while the result path is not idle, and an access to a
-scan register in the ue build.
+unmapped or misaligned address, a write to an RO register, a write of an
+out-of-range value to a field whose range is given (reserved bits are not
+checked), a GO while STATUS.GO_FULL is set, a write to RING_BASE or RING_SIZE
+while the result path is not idle, a write to RING_RD of an index at or above
+RING_SIZE, and an access to a scan register in the ue build. The result path
+is idle when no record waits or is in flight, or when RING_SIZE is 0 and no
+burst is outstanding, so the first ring set-up is accepted even when results
+already wait for it. A write to RING_BASE or RING_SIZE clears RING_WR and
+RING_RD. Writing IRQ_STATUS.WATERMARK has no effect.
 
 The table below lists the registers.
 
@@ -100,7 +105,7 @@ Offset   Name                Type  Reset
 0x004    BUILD               RO    see fields
 0x008    CTRL                mix   0
 0x00C    GO                  WO    0
-0x010    STATUS              RO    0x00000400
+0x010    STATUS              RO    0x00000C00
 0x014    IRQ_STATUS          mix   0
 0x018    IRQ_ENABLE          RW    0
 0x01C    OCCASION            RO    0
@@ -191,7 +196,9 @@ CANDi               10:8     RW    AL log2, 0 to 4 (AL 1 to 16)
 CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
 ==================  =======  ====  ============================================
 
-irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered.
+irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered. An interrupt event
+in the same cycle as the write that clears its bit leaves the bit set. A
+counter written in the same cycle as an increment holds that increment.
 
 The counters count, in order: decodes run, decodes ended early, jobs skipped,
 detections, beats dropped by the stream slave, and unfinished fills discarded
@@ -391,6 +398,9 @@ Word   Bits     Field
 4      31:0     invalid mask, candidates 0 to 31 (scan: invalid count)
 5      15:0     invalid mask, candidates 32 to 47
 =====  =======  ================================================================
+
+Results without a detection write no record. A core result without a
+detection carries margin, RNTI, RNTI slot and payload of 0.
 
 A candidate is skipped when at least one of its jobs was not issued and
 invalid when at least one of its jobs was invalid. Jobs outside the CORESET or

@@ -53,8 +53,8 @@ go_full_o           sch>regs   a GO now would be refused (registered level)
 occasion_o          sch>regs   number of the last accepted GO
 busy_o, pending_o   sch>regs   STATUS.BUSY and STATUS.PENDING
 owned_o[1:0]        sch>regs   STATUS.OWNEDn (same signal as to ingress)
-skipped_inc_o       sch>regs   jobs skipped, added when an end record is
-                               queued (count_inc_t.skipped)
+skipped_inc_o       sch>regs   jobs skipped (8 bits), added when an end
+                               record is accepted by the DMA
 ==================  =========  ==============================================
 
 The register file raises PSLVERR on a GO write while go_full_o is high and does
@@ -199,6 +199,7 @@ Signal                 Dir         Meaning
 ring_base_i            regs>dma    RING_BASE, bits 31 to 6
 ring_size_i            regs>dma    RING_SIZE, slots
 ring_rd_i              regs>dma    RING_RD, index and wrap bit
+ring_watermark_i       regs>dma    RING_WATERMARK
 ring_reset_i           regs>dma    RING_BASE or RING_SIZE written (pulse)
 halt_i                 regs>dma    CTRL.HALT
 ring_wr_o              dma>regs    RING_WR, index and wrap bit
@@ -312,5 +313,8 @@ result_o           out  core_result_t
 result_ready_i     in   section 7
 =================  ===  ===================================================
 
-bng_sc holds dec_end_i (and early_i) high until final_wait_o is low; the
-result is latched in the first cycle with dec_end_i high and final_wait_o low.
+bng_sc holds dec_end_i (and early_i) high until final_wait_o is low, and at
+least four cycles. final_wait_o is low only in the cycle the result is latched,
+after a three-cycle ranking of the final metrics and once the result register is
+free. A leaf comes at least two cycles after the previous leaf and after
+dec_start_i, and dec_start_i only when bng_crc is idle.

@@ -13,3 +13,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/*_pkg.sv"
 // The disable iff (!rst_ni) clause of the assertion macros is counted as a
 // synchronous use of the asynchronous reset. Only rst_ni is waived.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+
+// Synchronized reset
+// The synchronizer output is the asynchronous reset of every unit and also
+// feeds the disable iff clause of their assertions.
+lint_off -rule SYNCASYNCNET -file "*rtl/bng_reset_sync.sv" -match "*sync_q*"

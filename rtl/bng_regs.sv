@@ -1,0 +1,593 @@
+// ============================================================================
+// bng_regs.sv : APB4 register file, counters and interrupt
+// ============================================================================
+
+`include "bng_assert.svh"
+
+module bng_regs
+  import bng_pkg::*;
+#(
+    parameter build_e      Build    = BUILD_UE,
+    parameter int unsigned NumCores = 1,
+    parameter int unsigned SkippedW = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
+
+    // Scheduler
+    output logic                       go_o,
+    output logic                       go_buffer_o,
+    output logic                       go_reuse_o,
+    output occ_config_t                live_cfg_o,
+    output logic                       abort_o,
+    output logic        [NUM_BUFS-1:0] discard_o,
+    input  logic                       go_full_i,
+    input  logic        [   OCC_W-1:0] occasion_i,
+    input  logic                       busy_i,
+    input  logic                       pending_i,
+    input  logic        [NUM_BUFS-1:0] owned_i,
+
+    // Ingress
+    input logic [NUM_BUFS-1:0]                      valid_i,
+    input logic [NUM_BUFS-1:0]                      filling_i,
+    input logic [NUM_BUFS-1:0]                      fill_done_i,
+    input logic [NUM_BUFS-1:0][STORE_LLR_IDX_W-1:0] fill_len_i,
+    input logic                                     overflow_i,
+
+    // Counter increments from the DMA and ingress, skipped jobs from the scheduler
+    input count_inc_t                count_i,
+    input logic       [SkippedW-1:0] skipped_inc_i,
+
+    // DMA
+    output logic [AXI_ADDR_W-1:6] ring_base_o,
+    output logic [RING_IDX_W-1:0] ring_size_o,
+    output logic [  RING_IDX_W:0] ring_rd_o,
+    output logic [RING_IDX_W-1:0] ring_watermark_o,
+    output logic                  ring_reset_o,
+    output logic                  halt_o,
+    input  logic [  RING_IDX_W:0] ring_wr_i,
+    input  logic                  ring_full_i,
+    input  logic                  watermark_i,
+    input  logic                  axi_idle_i,
+    input  logic                  dma_idle_i,
+    input  logic                  occ_done_i,
+    input  logic                  axi_error_i,
+
+    output logic irq_o
+);
+
+  localparam int unsigned WordAddrWidth = APB_ADDR_W - 2;
+  localparam int unsigned CandIdxWidth = $clog2(NUM_CAND);
+  localparam int unsigned NumCounters = 6;
+  localparam int unsigned CountAmountWidth = SkippedW;
+  localparam logic [AL_LOG2_W-1:0] AlLog2Max = AL_LOG2_W'(NUM_AL - 1);
+
+  localparam int unsigned CntDecodes = 0;
+  localparam int unsigned CntEarly = 1;
+  localparam int unsigned CntSkipped = 2;
+  localparam int unsigned CntDetections = 3;
+  localparam int unsigned CntDropped = 4;
+  localparam int unsigned CntAbandoned = 5;
+
+  localparam logic [CCE_W-1:0] NCceMax = CCE_W'(CCE_MAX);
+  localparam logic [A_W-1:0] SizeReset = A_W'(A_MIN);
+
+  localparam logic [NUM_AL-1:0] ScanAlMaskReset = '1;
+  localparam logic [NUM_SIZES-1:0] ScanSizeMaskReset = NUM_SIZES'(1);
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic                                     halt_q;
+  logic        [        IRQ_W-1:0]          irq_latched_q;
+  logic        [        IRQ_W-1:0]          irq_enable_q;
+  logic                                     irq_q;
+  logic        [   CCE_LLRS_W-1:0]          cce_llrs_q;
+  logic        [        CCE_W-1:0]          n_cce_q;
+  logic        [    NUM_SIZES-1:0][A_W-1:0] size_q;
+  rnti_table_t                              rnti_q;
+  cand_desc_t  [     NUM_CAND-1:0]          cand_q;
+  logic        [   AXI_ADDR_W-1:6]          ring_base_q;
+  logic        [   RING_IDX_W-1:0]          ring_size_q;
+  logic        [     RING_IDX_W:0]          ring_rd_q;
+  logic        [   RING_IDX_W-1:0]          ring_watermark_q;
+  logic        [  NumCounters-1:0][   31:0] counter;
+
+  logic        [       NUM_AL-1:0]          scan_al_mask;
+  logic        [    NUM_SIZES-1:0]          scan_size_mask;
+  logic        [     MARGIN_W-2:0]          scan_threshold;
+  scan_pos_t                                scan_start;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+
+  logic                                     access;
+  logic                                     write;
+  logic        [WordAddrWidth-1:0]          word_addr;
+  logic                                     aligned;
+  logic        [ CandIdxWidth-1:0]          cand_idx;
+  logic        [   SIZE_IDX_W-1:0]          table_idx;
+
+  logic                                     ready_q;
+
+  // Transfers complete from the first cycle after reset, without wait states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o  = ready_q;
+  assign access    = psel_i && penable_i && ready_q;
+  assign write     = access && pwrite_i;
+  assign word_addr = paddr_i[APB_ADDR_W-1:2];
+  assign aligned   = (paddr_i[1:0] == 2'b00);
+  assign cand_idx  = paddr_i[CandIdxWidth+1:2];
+  assign table_idx = paddr_i[SIZE_IDX_W+1:2];
+
+  function automatic logic at(logic [WordAddrWidth-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr);
+    return {addr, 2'b00} == reg_addr;
+  endfunction
+
+  logic sel_id;
+  logic sel_build;
+  logic sel_ctrl;
+  logic sel_go;
+  logic sel_status;
+  logic sel_irq_status;
+  logic sel_irq_enable;
+  logic sel_occasion;
+  logic sel_cce_llrs;
+  logic sel_n_cce;
+  logic sel_fill_len0;
+  logic sel_fill_len1;
+  logic sel_size;
+  logic sel_rnti;
+  logic sel_scan_al;
+  logic sel_scan_size;
+  logic sel_scan_threshold;
+  logic sel_scan_start;
+  logic sel_ring_base;
+  logic sel_ring_size;
+  logic sel_ring_wr;
+  logic sel_ring_rd;
+  logic sel_ring_watermark;
+  logic sel_counter;
+  logic sel_cand;
+  logic [2:0] counter_idx;
+
+  always_comb begin
+    sel_id = at(word_addr, REG_ID);
+    sel_build = at(word_addr, REG_BUILD);
+    sel_ctrl = at(word_addr, REG_CTRL);
+    sel_go = at(word_addr, REG_GO);
+    sel_status = at(word_addr, REG_STATUS);
+    sel_irq_status = at(word_addr, REG_IRQ_STATUS);
+    sel_irq_enable = at(word_addr, REG_IRQ_ENABLE);
+    sel_occasion = at(word_addr, REG_OCCASION);
+    sel_cce_llrs = at(word_addr, REG_CCE_LLRS);
+    sel_n_cce = at(word_addr, REG_N_CCE);
+    sel_fill_len0 = at(word_addr, REG_FILL_LEN0);
+    sel_fill_len1 = at(word_addr, REG_FILL_LEN1);
+    sel_scan_al = at(word_addr, REG_SCAN_AL_MASK);
+    sel_scan_size = at(word_addr, REG_SCAN_SIZE_MASK);
+    sel_scan_threshold = at(word_addr, REG_SCAN_THRESHOLD);
+    sel_scan_start = at(word_addr, REG_SCAN_START);
+    sel_ring_base = at(word_addr, REG_RING_BASE);
+    sel_ring_size = at(word_addr, REG_RING_SIZE);
+    sel_ring_wr = at(word_addr, REG_RING_WR);
+    sel_ring_rd = at(word_addr, REG_RING_RD);
+    sel_ring_watermark = at(word_addr, REG_RING_WATERMARK);
+
+    // Four-entry tables and the counter block
+    sel_size = (word_addr[WordAddrWidth-1:2] == REG_SIZE0[APB_ADDR_W-1:4]);
+    sel_rnti = (word_addr[WordAddrWidth-1:2] == REG_RNTI0[APB_ADDR_W-1:4]);
+    counter_idx = word_addr[2:0];
+    sel_counter = (word_addr[WordAddrWidth-1:3] == REG_CNT_DECODES[APB_ADDR_W-1:5])
+        && (int'(counter_idx) < NumCounters);
+
+    // Candidate table, 48 words from CAND0
+    sel_cand = (word_addr[WordAddrWidth-1:CandIdxWidth] == REG_CAND0[APB_ADDR_W-1:CandIdxWidth+2])
+        && (int'(cand_idx) < NUM_CAND);
+  end
+
+  // ==========================================================================
+  // Access checks
+  // ==========================================================================
+
+  logic sel_scan_any;
+  logic mapped;
+  logic read_only;
+  logic value_ok;
+  logic refused;
+  logic ring_idle;
+  logic error;
+  logic write_ok;
+
+  assign sel_scan_any = sel_scan_al || sel_scan_size || sel_scan_threshold || sel_scan_start;
+
+  assign mapped = aligned && (sel_id || sel_build || sel_ctrl || sel_go || sel_status
+      || sel_irq_status || sel_irq_enable || sel_occasion || sel_cce_llrs || sel_n_cce
+      || sel_fill_len0 || sel_fill_len1 || sel_size || sel_rnti || sel_ring_base || sel_ring_size
+      || sel_ring_wr || sel_ring_rd || sel_ring_watermark || sel_counter || sel_cand
+      || (sel_scan_any && (Build == BUILD_SCAN)));
+
+  assign read_only = sel_id || sel_build || sel_status || sel_occasion || sel_fill_len0
+      || sel_fill_len1 || sel_ring_wr;
+
+  logic [CCE_LLRS_W-1:0] wdata_cce_llrs;
+  logic [CCE_W-1:0] wdata_n_cce;
+  logic [A_W-1:0] wdata_size;
+  cand_desc_t wdata_cand;
+  logic [RING_IDX_W-1:0] wdata_ring_idx;
+
+  assign wdata_cce_llrs = pwdata_i[CCE_LLRS_W-1:0];
+  assign wdata_n_cce = pwdata_i[CCE_W-1:0];
+  assign wdata_size = pwdata_i[A_W-1:0];
+  assign wdata_cand = '{
+          size_mask: pwdata_i[15:12],
+          al_log2: pwdata_i[10:8],
+          first_cce: pwdata_i[7:0]
+      };
+  assign wdata_ring_idx = pwdata_i[RING_IDX_W-1:0];
+
+  always_comb begin
+    value_ok = 1'b1;
+    if (sel_cce_llrs) begin
+      value_ok = (wdata_cce_llrs >= CCE_LLRS_W'(CCE_LLRS_MIN))
+          && (wdata_cce_llrs <= CCE_LLRS_W'(CCE_LLRS_MAX)) && (wdata_cce_llrs[1:0] == 2'b00);
+    end else if (sel_n_cce) begin
+      value_ok = (wdata_n_cce <= NCceMax);
+    end else if (sel_size) begin
+      value_ok = (wdata_size >= A_W'(A_MIN)) && (wdata_size <= A_W'(A_MAX));
+    end else if (sel_cand) begin
+      value_ok = (wdata_cand.al_log2 <= AlLog2Max);
+    end else if (sel_ring_rd) begin
+      value_ok = (wdata_ring_idx < ring_size_q);
+    end
+  end
+
+  // Writes that depend on the state of other units
+  // A ring of size 0 never starts a burst, so the first ring set-up is accepted
+  // even when results already wait for it.
+  assign ring_idle    = dma_idle_i || (ring_size_q == '0 && axi_idle_i);
+  assign refused      = (sel_go && go_full_i) || ((sel_ring_base || sel_ring_size) && !ring_idle);
+
+  assign error        = access && (!mapped || (pwrite_i && (read_only || !value_ok || refused)));
+  assign write_ok     = write && !error;
+  assign pslverr_o    = error;
+
+  // ==========================================================================
+  // Pulses to the scheduler and DMA
+  // ==========================================================================
+
+  assign go_o         = write_ok && sel_go;
+  assign go_buffer_o  = pwdata_i[GO_BUFFER];
+  assign go_reuse_o   = pwdata_i[GO_REUSE];
+  assign abort_o      = write_ok && sel_ctrl && pwdata_i[CTRL_ABORT];
+  assign discard_o[0] = write_ok && sel_ctrl && pwdata_i[CTRL_DISCARD0];
+  assign discard_o[1] = write_ok && sel_ctrl && pwdata_i[CTRL_DISCARD1];
+  assign ring_reset_o = write_ok && (sel_ring_base || sel_ring_size);
+
+  // ==========================================================================
+  // Control and ring registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q           <= 1'b0;
+      irq_enable_q     <= '0;
+      ring_base_q      <= '0;
+      ring_size_q      <= '0;
+      ring_rd_q        <= '0;
+      ring_watermark_q <= '0;
+    end else if (write_ok) begin
+      if (sel_ctrl) begin
+        halt_q <= pwdata_i[CTRL_HALT];
+      end
+      if (sel_irq_enable) begin
+        irq_enable_q <= pwdata_i[IRQ_W-1:0];
+      end
+      if (sel_ring_base) begin
+        ring_base_q <= pwdata_i[AXI_ADDR_W-1:6];
+      end
+      if (sel_ring_size) begin
+        ring_size_q <= pwdata_i[RING_IDX_W-1:0];
+      end
+
+      // A new ring starts empty, so the read pointer follows the DMA write pointer back to 0
+      if (sel_ring_base || sel_ring_size) begin
+        ring_rd_q <= '0;
+      end else if (sel_ring_rd) begin
+        ring_rd_q <= pwdata_i[RING_IDX_W:0];
+      end
+      if (sel_ring_watermark) begin
+        ring_watermark_q <= pwdata_i[RING_IDX_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Live occasion configuration
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cce_llrs_q <= CCE_LLRS_W'(CCE_LLRS_RESET);
+      n_cce_q    <= '0;
+      size_q     <= {NUM_SIZES{SizeReset}};
+      rnti_q     <= '0;
+      cand_q     <= '0;
+    end else if (write_ok) begin
+      if (sel_cce_llrs) begin
+        cce_llrs_q <= wdata_cce_llrs;
+      end
+      if (sel_n_cce) begin
+        n_cce_q <= wdata_n_cce;
+      end
+      if (sel_size) begin
+        size_q[table_idx] <= wdata_size;
+      end
+      if (sel_rnti) begin
+        rnti_q.value[table_idx] <= pwdata_i[RNTI_W-1:0];
+        rnti_q.valid[table_idx] <= pwdata_i[31];
+      end
+      if (sel_cand) begin
+        cand_q[cand_idx] <= wdata_cand;
+      end
+    end
+  end
+
+  // Scan settings exist in the scan build only and read as their reset values elsewhere
+  if (Build == BUILD_SCAN) begin : gen_scan_regs
+    logic [NUM_AL-1:0] scan_al_mask_q;
+    logic [NUM_SIZES-1:0] scan_size_mask_q;
+    logic [MARGIN_W-2:0] scan_threshold_q;
+    scan_pos_t scan_start_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scan_al_mask_q   <= ScanAlMaskReset;
+        scan_size_mask_q <= ScanSizeMaskReset;
+        scan_threshold_q <= '0;
+        scan_start_q     <= '0;
+      end else if (write_ok) begin
+        if (sel_scan_al) begin
+          scan_al_mask_q <= pwdata_i[NUM_AL-1:0];
+        end
+        if (sel_scan_size) begin
+          scan_size_mask_q <= pwdata_i[NUM_SIZES-1:0];
+        end
+        if (sel_scan_threshold) begin
+          scan_threshold_q <= pwdata_i[MARGIN_W-2:0];
+        end
+        if (sel_scan_start) begin
+          scan_start_q <= pwdata_i[$bits(scan_pos_t)-1:0];
+        end
+      end
+    end
+
+    assign scan_al_mask   = scan_al_mask_q;
+    assign scan_size_mask = scan_size_mask_q;
+    assign scan_threshold = scan_threshold_q;
+    assign scan_start     = scan_start_q;
+  end else begin : gen_no_scan_regs
+    assign scan_al_mask   = ScanAlMaskReset;
+    assign scan_size_mask = ScanSizeMaskReset;
+    assign scan_threshold = '0;
+    assign scan_start     = '0;
+  end
+
+  assign live_cfg_o = '{
+          cce_llrs: cce_llrs_q,
+          n_cce: n_cce_q,
+          sizes: size_q,
+          rntis: rnti_q,
+          scan_al_mask: scan_al_mask,
+          scan_size_mask: scan_size_mask,
+          scan_threshold: scan_threshold,
+          scan_start: scan_start,
+          cands: cand_q
+      };
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [NumCounters-1:0][CountAmountWidth-1:0] count_amount;
+
+  assign count_amount[CntDecodes]    = CountAmountWidth'(count_i.decode);
+  assign count_amount[CntEarly]      = CountAmountWidth'(count_i.early);
+  assign count_amount[CntSkipped]    = skipped_inc_i;
+  assign count_amount[CntDetections] = CountAmountWidth'(count_i.detection);
+  assign count_amount[CntDropped]    = CountAmountWidth'(count_i.dropped);
+  assign count_amount[CntAbandoned]  = CountAmountWidth'(count_i.fill_abandoned);
+
+  for (genvar i = 0; i < NumCounters; i++) begin : gen_counter
+    logic        clear;
+    logic [32:0] sum;
+    logic [31:0] value_q;
+
+    // A write clears the counter and the same cycle's increment is kept, so no event is lost
+    assign clear = write_ok && sel_counter && (int'(counter_idx) == i);
+    assign sum   = {1'b0, clear ? 32'd0 : value_q} + 33'(count_amount[i]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        value_q <= '0;
+      end else if (clear || (count_amount[i] != '0)) begin
+        value_q <= sum[32] ? '1 : sum[31:0];
+      end
+    end
+
+    assign counter[i] = value_q;
+  end
+
+  // ==========================================================================
+  // Interrupts
+  // ==========================================================================
+
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_status;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_OCC_DONE] = occ_done_i;
+    irq_set[IRQ_ERROR] = axi_error_i;
+    irq_set[IRQ_OVERFLOW] = overflow_i;
+    irq_set[IRQ_DROPPED] = count_i.dropped;
+
+    // WATERMARK is a level from the DMA and has no clear
+    irq_clear = '0;
+    if (write_ok && sel_irq_status) begin
+      irq_clear = pwdata_i[IRQ_W-1:0];
+      irq_clear[IRQ_WATERMARK] = 1'b0;
+    end
+
+    irq_status = irq_latched_q;
+    irq_status[IRQ_WATERMARK] = watermark_i;
+  end
+
+  // A set in the cycle of a clear wins, so the event is not lost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_latched_q <= '0;
+      irq_q         <= 1'b0;
+    end else begin
+      irq_latched_q <= (irq_latched_q & ~irq_clear) | irq_set;
+      irq_q         <= |(irq_status & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  logic [APB_DATA_W-1:0] status;
+  logic [APB_DATA_W-1:0] read_data;
+
+  // Tables padded to a power of two, so that unused indices read 0
+  logic [2**3-1:0][31:0] counter_padded;
+  cand_desc_t [2**CandIdxWidth-1:0] cand_padded;
+
+  assign counter_padded = $bits(counter_padded)'(counter);
+  assign cand_padded = $bits(cand_padded)'(cand_q);
+
+  always_comb begin
+    status = '0;
+    status[STATUS_BUSY] = busy_i;
+    status[STATUS_PENDING] = pending_i;
+    status[STATUS_VALID1:STATUS_VALID0] = valid_i;
+    status[STATUS_OWNED1:STATUS_OWNED0] = owned_i;
+    status[STATUS_FILL_DONE1:STATUS_FILL_DONE0] = fill_done_i;
+    status[STATUS_FILLING1:STATUS_FILLING0] = filling_i;
+    status[STATUS_AXI_IDLE] = axi_idle_i;
+    status[STATUS_RING_FULL] = ring_full_i;
+    status[STATUS_GO_FULL] = go_full_i;
+    status[STATUS_HALTED] = halt_q && axi_idle_i;
+  end
+
+  always_comb begin
+    read_data = '0;
+    case (1'b1)
+      sel_id:             read_data = BNG_ID;
+      sel_build: begin
+        read_data[0]     = (Build == BUILD_SCAN);
+        read_data[3:1]   = 3'(NumCores);
+        read_data[31:16] = BNG_VERSION;
+      end
+      sel_ctrl:           read_data[CTRL_HALT] = halt_q;
+      sel_status:         read_data = status;
+      sel_irq_status:     read_data[IRQ_W-1:0] = irq_status;
+      sel_irq_enable:     read_data[IRQ_W-1:0] = irq_enable_q;
+      sel_occasion:       read_data[OCC_W-1:0] = occasion_i;
+      sel_cce_llrs:       read_data[CCE_LLRS_W-1:0] = cce_llrs_q;
+      sel_n_cce:          read_data[CCE_W-1:0] = n_cce_q;
+      sel_fill_len0:      read_data[STORE_LLR_IDX_W-1:0] = fill_len_i[0];
+      sel_fill_len1:      read_data[STORE_LLR_IDX_W-1:0] = fill_len_i[1];
+      sel_size:           read_data[A_W-1:0] = size_q[table_idx];
+      sel_rnti: begin
+        read_data[RNTI_W-1:0] = rnti_q.value[table_idx];
+        read_data[31]         = rnti_q.valid[table_idx];
+      end
+      sel_scan_al:        read_data[NUM_AL-1:0] = scan_al_mask;
+      sel_scan_size:      read_data[NUM_SIZES-1:0] = scan_size_mask;
+      sel_scan_threshold: read_data[MARGIN_W-2:0] = scan_threshold;
+      sel_scan_start:     read_data[$bits(scan_pos_t)-1:0] = scan_start;
+      sel_ring_base:      read_data[AXI_ADDR_W-1:6] = ring_base_q;
+      sel_ring_size:      read_data[RING_IDX_W-1:0] = ring_size_q;
+      sel_ring_wr:        read_data[RING_IDX_W:0] = ring_wr_i;
+      sel_ring_rd:        read_data[RING_IDX_W:0] = ring_rd_q;
+      sel_ring_watermark: read_data[RING_IDX_W-1:0] = ring_watermark_q;
+      sel_counter:        read_data = counter_padded[counter_idx];
+      sel_cand: begin
+        read_data[7:0]   = cand_padded[cand_idx].first_cce;
+        read_data[10:8]  = cand_padded[cand_idx].al_log2;
+        read_data[15:12] = cand_padded[cand_idx].size_mask;
+      end
+      default:            read_data = '0;
+    endcase
+  end
+
+  // Read data is driven only in a completed read without error
+  assign prdata_o         = (access && !pwrite_i && !error) ? read_data : '0;
+
+  // ==========================================================================
+  // Outputs to the DMA
+  // ==========================================================================
+
+  assign ring_base_o      = ring_base_q;
+  assign ring_size_o      = ring_size_q;
+  assign ring_rd_o        = ring_rd_q;
+  assign ring_watermark_o = ring_watermark_q;
+  assign halt_o           = halt_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Strobes, protection and reserved write bits. Skipped jobs can exceed
+  // count_inc_t.skipped, so they arrive on their own wider input.
+  logic unused_inputs;
+  assign unused_inputs = ^{pstrb_i, pprot_i, pwdata_i, count_i.skipped};
+
+  `BNG_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
+  `BNG_ASSERT(ApbSetupThenAccess, (psel_i && !penable_i) |=> (psel_i && penable_i))
+  `BNG_ASSERT(ApbStableInAccess, (psel_i && !penable_i) |=> ($stable(paddr_i) && $stable(pwrite_i)
+                                 && $stable(pwdata_i)))
+  `BNG_ASSERT(ErrorOnlyInAccess, pslverr_o |-> (psel_i && penable_i && pready_o))
+  `BNG_ASSERT(GoOnlyWhenRoom, go_o |-> !go_full_i)
+  `BNG_ASSERT(RingResetOnlyWhenIdle, ring_reset_o |-> ring_idle)
+  `BNG_ASSERT(ScanRegsRefusedInUe, (access && sel_scan_any && (Build == BUILD_UE)) |-> pslverr_o)
+  `BNG_ASSERT(RingRdBelowSize, (ring_size_q != '0) |-> (ring_rd_q[RING_IDX_W-1:0] < ring_size_q))
+  `BNG_ASSERT_ONEHOT0(OneSelect, {sel_id, sel_build, sel_ctrl, sel_go, sel_status, sel_irq_status,
+                                  sel_irq_enable, sel_occasion, sel_cce_llrs, sel_n_cce,
+                                  sel_fill_len0, sel_fill_len1, sel_size, sel_rnti, sel_scan_al,
+                                  sel_scan_size, sel_scan_threshold, sel_scan_start, sel_ring_base,
+                                  sel_ring_size, sel_ring_wr, sel_ring_rd, sel_ring_watermark,
+                                  sel_counter, sel_cand})
+  `BNG_ASSERT_KNOWN(ReadyKnown, pready_o)
+  `BNG_ASSERT_KNOWN(ErrorKnown, pslverr_o)
+  `BNG_ASSERT_KNOWN(GoKnown, go_o)
+  `BNG_ASSERT_KNOWN(IrqKnown, irq_o)
+
+endmodule
