@@ -1,0 +1,199 @@
+// ============================================================================
+// bng_chanbuf.sv : double channel buffer with per-job code set-up
+// ============================================================================
+
+`include "bng_assert.svh"
+
+module bng_chanbuf
+  import bng_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load from rate recovery
+    input  logic                         load_start_i,
+    input  core_job_t                    load_job_i,
+    input  logic                         chan_we_i,
+    input  logic       [CHAN_ADDR_W-1:0] chan_addr_i,
+    input  chan_word_t                   chan_data_i,
+    input  logic                         load_done_i,
+    input  logic       [      N_MAX-1:0] frozen_i,
+    output logic                         chan_release_o,
+
+    // Decode view
+    output logic                                     dec_ready_o,
+    input  logic                                     dec_start_i,
+    output llr_t        [     N_MAX-1:0]             dec_llr_o,
+    output logic        [     N_MAX-1:0]             dec_frozen_o,
+    output node_label_e [TREE_NODES-1:0]             dec_labels_o,
+    output core_job_t                                dec_job_o,
+    output logic        [     K_MAX-1:0][INFO_W-1:0] dec_kmap_o,
+    input  logic                                     dec_release_i
+);
+
+  typedef enum logic [2:0] {
+    BUF_FREE   = 3'd0,
+    BUF_LOAD   = 3'd1,
+    BUF_SETUP  = 3'd2,
+    BUF_READY  = 3'd3,
+    BUF_DECODE = 3'd4
+  } buf_state_e;
+
+  buf_state_e  [  NUM_BUFS-1:0]                        state_q;
+  logic                                                load_ptr_q;
+  logic                                                dec_ptr_q;
+  logic        [  NUM_BUFS-1:0]                        labels_done_q;
+  logic                                                label_buf_q;
+  logic                                                label_start_q;
+  logic                                                release_q;
+  logic                                                dec_busy;
+
+  chan_word_t  [CHAN_WORDS-1:0]                        llr_q         [NUM_BUFS];
+  logic        [     N_MAX-1:0]                        frozen_q      [NUM_BUFS];
+  node_label_e [TREE_NODES-1:0]                        labels_q      [NUM_BUFS];
+  core_job_t                                           job_q         [NUM_BUFS];
+
+  logic        [  NUM_BUFS-1:0]                        kmap_done;
+  logic        [  NUM_BUFS-1:0][K_MAX-1:0][INFO_W-1:0] kmap;
+
+  logic                                                label_done;
+  node_label_e [TREE_NODES-1:0]                        label_out;
+
+  // ==========================================================================
+  // Buffer contents
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (load_start_i) begin
+      job_q[load_ptr_q] <= load_job_i;
+    end
+
+    if (chan_we_i) begin
+      llr_q[load_ptr_q][chan_addr_i] <= chan_data_i;
+    end
+
+    if (load_done_i) begin
+      frozen_q[load_ptr_q] <= frozen_i;
+    end
+
+    if (label_done) begin
+      labels_q[label_buf_q] <= label_out;
+    end
+  end
+
+  // ==========================================================================
+  // Code set-up: K map per buffer, one labeler per core
+  // ==========================================================================
+
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_kmap
+    bng_crc_kmap u_kmap (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .start_i(load_start_i && (load_ptr_q == 1'(b))),
+        .k_i    (load_job_i.code.k),
+        .done_o (kmap_done[b]),
+        .kmap_o (kmap[b])
+    );
+  end
+
+  // The labeler reads the stored mask, which holds still until the buffer is
+  // released, so its inputs stay stable from start to done.
+  bng_sc_label u_label (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (label_start_q),
+      .n_log2_i(job_q[label_buf_q].code.n_log2),
+      .frozen_i(frozen_q[label_buf_q]),
+      .done_o  (label_done),
+      .labels_o(label_out)
+  );
+
+  // ==========================================================================
+  // Buffer states
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= {NUM_BUFS{BUF_FREE}};
+      load_ptr_q    <= 1'b0;
+      dec_ptr_q     <= 1'b0;
+      labels_done_q <= '0;
+      label_buf_q   <= 1'b0;
+      label_start_q <= 1'b0;
+      release_q     <= 1'b0;
+    end else begin
+      label_start_q <= load_done_i;
+      release_q     <= dec_release_i;
+
+      if (load_start_i) begin
+        state_q[load_ptr_q]       <= BUF_LOAD;
+        labels_done_q[load_ptr_q] <= 1'b0;
+      end
+
+      if (load_done_i) begin
+        state_q[load_ptr_q] <= BUF_SETUP;
+        label_buf_q         <= load_ptr_q;
+        load_ptr_q          <= !load_ptr_q;
+      end
+
+      if (label_done) begin
+        labels_done_q[label_buf_q] <= 1'b1;
+      end
+
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (state_q[b] == BUF_SETUP && labels_done_q[b] && kmap_done[b]) begin
+          state_q[b] <= BUF_READY;
+        end
+      end
+
+      if (dec_start_i) begin
+        state_q[dec_ptr_q] <= BUF_DECODE;
+      end
+
+      if (dec_release_i) begin
+        state_q[dec_ptr_q] <= BUF_FREE;
+        dec_ptr_q          <= !dec_ptr_q;
+      end
+    end
+  end
+
+  assign chan_release_o = release_q;
+
+  // ==========================================================================
+  // Decode view
+  // ==========================================================================
+
+  assign dec_ready_o    = (state_q[dec_ptr_q] == BUF_READY);
+  assign dec_busy       = (state_q[dec_ptr_q] == BUF_DECODE);
+  assign dec_llr_o      = llr_q[dec_ptr_q];
+  assign dec_frozen_o   = frozen_q[dec_ptr_q];
+  assign dec_labels_o   = labels_q[dec_ptr_q];
+  assign dec_job_o      = job_q[dec_ptr_q];
+  assign dec_kmap_o     = kmap[dec_ptr_q];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifdef BNG_ASSERT_ON
+  logic [LOG_N_W-1:0] load_n_log2;
+
+  assign load_n_log2 = load_start_i ? load_job_i.code.n_log2 : job_q[load_ptr_q].code.n_log2;
+`endif
+
+  `BNG_ASSERT_KNOWN(LoadStartKnown, load_start_i)
+  `BNG_ASSERT_KNOWN(LoadDoneKnown, load_done_i)
+  `BNG_ASSERT_KNOWN(WriteKnown, chan_we_i)
+  `BNG_ASSERT_KNOWN(DecStartKnown, dec_start_i)
+  `BNG_ASSERT_KNOWN(DecReleaseKnown, dec_release_i)
+  `BNG_ASSERT(LoadNeedsFreeBuffer, load_start_i |-> state_q[load_ptr_q] == BUF_FREE)
+  `BNG_ASSERT(WriteOnlyIntoLoad, chan_we_i |-> (state_q[load_ptr_q] == BUF_LOAD || load_start_i))
+  `BNG_ASSERT(WriteBelowN, chan_we_i |-> (({chan_addr_i, 3'b000} >> load_n_log2) == '0))
+  `BNG_ASSERT(DoneOnlyAfterStart, load_done_i |-> state_q[load_ptr_q] == BUF_LOAD)
+  `BNG_ASSERT(NoLoadIntoDecodeBuffer, chan_we_i |-> !(dec_busy && dec_ptr_q == load_ptr_q))
+  `BNG_ASSERT(LabelerFree, load_done_i |-> !label_start_q)
+  `BNG_ASSERT(StartOnlyWhenReady, dec_start_i |-> dec_ready_o)
+  `BNG_ASSERT(ReleaseOnlyWhenDecoding, dec_release_i |-> dec_busy)
+  `BNG_ASSERT(ReleaseAfterStart, dec_release_i |-> !dec_start_i)
+
+endmodule
