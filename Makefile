@@ -100,3 +100,12 @@ model:
 
 clean:
 	rm -rf -- $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Unit and core testbenches
+# ----------------------------------------------------------------------------
+
+include dv/core/core.mk
+include dv/list_sort/list_sort.mk
+
+TESTS += test-core test-list-sort

@@ -1,0 +1,117 @@
+# ============================================================================
+# core.mk : tb_core build, tests, cycle table and RTL runs
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Sources and build
+# ----------------------------------------------------------------------------
+
+DV_DIR        := $(BUILD)/dv_core
+MODEL_LIB     := model/build/libbng_model.so
+DV_RTL_LIST   := rtl/bng_ue.f
+DV_RTL        := $(filter %.sv,$(shell sed 's://.*::' $(DV_RTL_LIST) 2>/dev/null))
+
+# Modules missing from the file list are found through +incdir+rtl, so every
+# RTL file is a prerequisite
+DV_RTL_DEPS   := $(DV_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh)
+
+# The package goes first when the file list does not name it
+DV_PKG        := $(if $(filter rtl/bng_pkg.sv,$(DV_RTL)),,rtl/bng_pkg.sv)
+DV_COMMON     := dv/common/bng_tb_pkg.sv dv/common/bng_tb_clock.sv
+
+# Warnings are kept in the build log. Any warning in a dv/ file fails the
+# build, while RTL warnings are left to make lint. The core flattens into a
+# few very large C++ functions, and splitting them halves the build time.
+DV_VERILATOR  := verilator --binary --timing --assert -Wall -Wno-fatal \
+                 --x-assign unique --x-initial unique --timescale 1ps/1ps -j 0 \
+                 --output-split 3000 --output-split-cfuncs 300 \
+                 rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST)
+
+CORE_DIR      := $(DV_DIR)/tb_core
+CORE_BIN      := $(CORE_DIR)/Vtb_core
+CORE_TB       := dv/common/bng_dpi_pkg.sv $(DV_COMMON) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv
+
+# Tests run by make test-core, each on CORE_SEED
+CORE_TESTS    := random corners noiseless early b2b reset
+CORE_SEED     ?= $(SEED)
+CORE_RUN      := +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED) +seed=$(CORE_SEED)
+
+.PHONY: test-core core-cycles core-sweep
+
+# The model library is loaded at run time, so a newer one needs no relink
+$(MODEL_LIB):
+	@$(MAKE) --no-print-directory model
+
+$(CORE_BIN): $(CORE_TB) $(DV_RTL_DEPS) dv/common/dv.vlt dv/core/core.mk | $(MODEL_LIB)
+	@mkdir -p $(CORE_DIR)
+	@echo "tb_core: building in $(CORE_DIR)"
+	@$(DV_VERILATOR) $(CORE_TB) --top-module tb_core --Mdir $(CORE_DIR) \
+	  $(abspath $(MODEL_LIB)) -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB))) \
+	  > $(CORE_DIR)/build.log 2>&1 || { tail -n 40 $(CORE_DIR)/build.log; exit 1; }
+	@! grep -E '^%Warning.*dv/' $(CORE_DIR)/build.log || { rm -f $@; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+test-core: $(CORE_BIN)
+	@failed=0; \
+	for test in $(CORE_TESTS); do \
+	  log=$(CORE_DIR)/$$test.log; \
+	  if $(CORE_BIN) +test=$$test $(CORE_RUN) > $$log 2>&1 && grep -q '^tb_core: PASS' $$log; then \
+	    grep '^tb_core: PASS' $$log; \
+	  else \
+	    failed=$$((failed + 1)); echo "tb_core: $$test FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Cycle table
+# ----------------------------------------------------------------------------
+
+core-cycles: $(CORE_BIN)
+	@$(CORE_BIN) +test=cycles $(CORE_RUN) > $(CORE_DIR)/cycles.log 2>&1 || { tail -n 5 $(CORE_DIR)/cycles.log; exit 1; }
+	@grep -q '^tb_core: PASS' $(CORE_DIR)/cycles.log
+	@sed -n 's/^core-cycles: //p' $(CORE_DIR)/cycles.log
+
+# ----------------------------------------------------------------------------
+# RTL sweep for make bler and make far
+# ----------------------------------------------------------------------------
+
+# Frame f is the model job of seed SWEEP_FIRST_SEED + f. SWEEP_RNTIS=four
+# loads four distinct valid RNTIs, as the false-alarm run needs, and
+# SWEEP_RNTI fixes the transmitted RNTI (a negative value draws one per frame).
+SWEEP_A          ?= 40
+SWEEP_E          ?= 1024
+SWEEP_SNR        ?= 0.0
+SWEEP_FRAMES     ?= 100
+SWEEP_FIRST_SEED ?= 1
+SWEEP_FLAGS      ?= 0
+SWEEP_RNTIS      ?= one
+SWEEP_RNTI       ?= -1
+SWEEP_LOG        ?= $(CORE_DIR)/sweep-$(SWEEP_A)-$(SWEEP_E)-$(SWEEP_SNR)-$(SWEEP_FLAGS).log
+
+core-sweep: $(CORE_BIN)
+	@$(CORE_BIN) +test=sweep $(CORE_RUN) +a=$(SWEEP_A) +e=$(SWEEP_E) +snr=$(SWEEP_SNR) \
+	  +frames=$(SWEEP_FRAMES) +first_seed=$(SWEEP_FIRST_SEED) +flags=$(SWEEP_FLAGS) \
+	  +rntis=$(SWEEP_RNTIS) +rnti=$(SWEEP_RNTI) > $(SWEEP_LOG) 2>&1 || { tail -n 5 $(SWEEP_LOG); exit 1; }
+	@grep -q '^tb_core: PASS' $(SWEEP_LOG)
+	@grep '^sweep:' $(SWEEP_LOG)
+
+# Frames of a vector file from the model's encode command, with the same
+# transmitted RNTI. VECTOR_FRAMES limits the count, and VECTOR_RNTIS=four
+# loads four distinct valid RNTIs.
+VECTORS       ?=
+VECTOR_FRAMES ?= -1
+VECTOR_RNTIS  ?= one
+VECTOR_LOG    ?= $(CORE_DIR)/vectors-$(notdir $(VECTORS)).log
+
+.PHONY: core-vectors
+
+core-vectors: $(CORE_BIN)
+	@[ -n "$(VECTORS)" ] && [ -f "$(VECTORS)" ] || { echo "core-vectors: VECTORS=<file> not found" >&2; exit 1; }
+	@$(CORE_BIN) +test=vectors $(CORE_RUN) +vectors=$(VECTORS) +rntis=$(VECTOR_RNTIS) \
+	  $(if $(filter -1,$(VECTOR_FRAMES)),,+frames=$(VECTOR_FRAMES)) > $(VECTOR_LOG) 2>&1 || { tail -n 5 $(VECTOR_LOG); exit 1; }
+	@grep -q '^tb_core: PASS' $(VECTOR_LOG)
+	@grep '^vectors:' $(VECTOR_LOG)

@@ -1,0 +1,877 @@
+// ============================================================================
+// tb_core.sv : decoder core against the fixed-point model
+// ============================================================================
+
+module tb_core;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  import bng_pkg::*;
+  import bng_dpi_pkg::*;
+  import bng_tb_pkg::*;
+  import bng_core_tb_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and core
+  // ==========================================================================
+
+  localparam int unsigned ChanCredits = 2;
+  localparam int unsigned JunkW = 512;
+
+  logic clk;
+  logic rst_ni;
+
+  bng_tb_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_ni)
+  );
+
+  logic                           load_start;
+  core_job_t                      load_job;
+  logic                           chan_we;
+  logic         [CHAN_ADDR_W-1:0] chan_addr;
+  chan_word_t                     chan_data;
+  logic                           load_done;
+  logic         [      N_MAX-1:0] frozen;
+  logic                           result_valid;
+  core_result_t                   result;
+  logic                           result_ready;
+  logic                           chan_release;
+  logic                           busy;
+  logic                           trace_valid;
+  sel_bcast_t                     trace_sel;
+  metric_t      [          L-1:0] trace_metrics;
+
+  bng_core #(
+      .Build (BUILD_UE),
+      .CoreId(0)
+  ) u_core (
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .load_start_i   (load_start),
+      .load_job_i     (load_job),
+      .chan_we_i      (chan_we),
+      .chan_addr_i    (chan_addr),
+      .chan_data_i    (chan_data),
+      .load_done_i    (load_done),
+      .frozen_i       (frozen),
+      .result_valid_o (result_valid),
+      .result_o       (result),
+      .result_ready_i (result_ready),
+      .chan_release_o (chan_release),
+      .busy_o         (busy),
+      .trace_valid_o  (trace_valid),
+      .trace_sel_o    (trace_sel),
+      .trace_metrics_o(trace_metrics)
+  );
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  string    test_name;
+  int       seed;
+  int       watchdog_limit;
+  int       job_count;
+  int       ready_percent;
+  int       stall_percent;
+  int       stall_max;
+  int       gap_percent;
+  int       gap_max;
+  bit       idle_noise;
+  bng_rng   rng;
+  bng_rng   traffic;
+
+  // ==========================================================================
+  // Scoreboard state
+  // ==========================================================================
+
+  core_case load_queue             [$];
+  core_case pending                [$];
+  core_case trace_queue            [$];
+
+  longint   cycle;
+  longint   last_accept_cycle;
+  int       credits;
+  int       submitted;
+  int       checked;
+  int       detections;
+  int       early_ends;
+  longint   rounds_checked;
+  bit       started;
+
+  int       ready_stall;
+  int       most_outstanding;
+  int       block_errors;
+
+  // Reset requests, served by the loader
+  int       reset_cycles_requested;
+  int       resets;
+  int       dropped;
+  bit       loading;
+  int       loads_after_reset;
+
+  // Busy edges for the cycle table
+  longint   busy_rise_cycle;
+  longint   busy_fall_cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Failure report
+  // ==========================================================================
+
+  function automatic void fail(core_case c, string what);
+    if (c != null) $display("tb_core: FAIL %s", c.describe());
+    $display("tb_core: FAIL cycle %0d test %s seed %0d: %s", cycle, test_name, seed, what);
+    $fatal(1, "tb_core: %s", what);
+  endfunction
+
+  // ==========================================================================
+  // Load driver
+  // ==========================================================================
+
+  function automatic logic [JunkW-1:0] junk();
+    logic [JunkW-1:0] value;
+    for (int i = 0; i < JunkW / 32; i++) value[32*i+:32] = traffic.next32();
+    return value;
+  endfunction
+
+  // Idle cycles carry random data, so the core must qualify every field
+  // verilator lint_off UNUSEDSIGNAL
+  // Only part of the random word is needed.
+  task automatic drive_idle();
+    logic [JunkW-1:0] noise = idle_noise ? junk() : '0;
+    load_start <= 1'b0;
+    load_job   <= core_job_t'(noise[$bits(core_job_t)-1:0]);
+    chan_we    <= 1'b0;
+    chan_addr  <= CHAN_ADDR_W'(noise[JunkW-1-:CHAN_ADDR_W]);
+    chan_data  <= chan_word_t'(noise[JunkW-CHAN_ADDR_W-1-:$bits(chan_word_t)]);
+    load_done  <= 1'b0;
+    frozen     <= idle_noise ? junk() : '0;
+  endtask
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic int draw_gap();
+    return traffic.chance(gap_percent) ? traffic.range(1, gap_max) : 0;
+  endfunction
+
+  // One clock edge inside a load. Returns 1 when a reset is waiting, and the
+  // load is then given up.
+  task automatic next_cycle(output bit aborted);
+    @(posedge clk);
+    drive_idle();
+    aborted = reset_cycles_requested > 0;
+  endtask
+
+  task automatic skip_cycles(int cycles, output bit aborted);
+    aborted = 1'b0;
+    repeat (cycles) begin
+      next_cycle(aborted);
+      if (aborted) return;
+    end
+  endtask
+
+  // Called on a clock edge with idle values already driven. load_start goes
+  // out in this cycle.
+  task automatic load(core_case c);
+    int order[$];
+    bit aborted;
+
+    credits--;
+    pending.push_back(c);
+    trace_queue.push_back(c);
+    if (pending.size() > most_outstanding) most_outstanding = pending.size();
+    loading = 1'b1;
+
+    load_start <= 1'b1;
+    load_job   <= c.descriptor;
+
+    // Words start in the cycle after load_start, in random order
+    traffic.permutation(c.n / WORD_LLRS, order);
+    foreach (order[i]) begin
+      skip_cycles(draw_gap(), aborted);
+      if (!aborted) next_cycle(aborted);
+      if (aborted) return;
+      chan_we   <= 1'b1;
+      chan_addr <= CHAN_ADDR_W'(order[i]);
+      chan_data <= c.chan_word(order[i]);
+    end
+
+    skip_cycles(draw_gap(), aborted);
+    if (!aborted) next_cycle(aborted);
+    if (aborted) return;
+    load_done <= 1'b1;
+    frozen    <= c.frozen_mask(traffic);
+    c.load_done_seen = 1'b1;
+    c.load_done_cycle = cycle;
+    loading = 1'b0;
+  endtask
+
+  // Every job in the core is forgotten. The task returns on the edge that
+  // releases reset, so the next load starts in the first cycle after it.
+  task automatic serve_reset();
+    int cycles = reset_cycles_requested;
+    resets++;
+    dropped += pending.size();
+    foreach (pending[i]) pending[i].dispose();
+    pending.delete();
+    trace_queue.delete();
+    loading = 1'b0;
+    u_clock.reset(cycles);
+    credits = ChanCredits;
+    reset_cycles_requested = 0;
+  endtask
+
+  initial begin : loader
+    automatic int start_gap = 0;
+    automatic bit just_reset = 1'b0;
+    @(posedge clk);
+    forever begin
+      drive_idle();
+      if (reset_cycles_requested > 0) begin
+        serve_reset();
+        start_gap  = 0;
+        just_reset = 1'b1;
+        continue;
+      end
+      if (started && load_queue.size() > 0 && credits > 0) begin
+        if (start_gap > 0) begin
+          start_gap--;
+        end else begin
+          if (just_reset) loads_after_reset++;
+          load(load_queue.pop_front());
+          start_gap = draw_gap();
+          if (reset_cycles_requested > 0) continue;
+        end
+      end
+      just_reset = 1'b0;
+      @(posedge clk);
+    end
+  end
+
+  // ==========================================================================
+  // Channel buffer credits
+  // ==========================================================================
+
+  initial begin : credit_monitor
+    forever begin
+      @(negedge clk);
+      if (started && chan_release) begin
+        credits++;
+        if (credits > ChanCredits) fail(null, "chan_release_o with no loaded channel buffer");
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  task automatic first_offer(core_case c);
+    string difference;
+
+    c.offered     = 1'b1;
+    c.offer_cycle = cycle;
+
+    // Every round of this decode must have been seen by now
+    if (c.rounds_seen != c.rounds) begin
+      fail(c, $sformatf(
+           "result offered after %0d selection rounds, model has %0d", c.rounds_seen, c.rounds));
+    end
+    if (trace_queue.size() > 0 && trace_queue[0] == c) void'(trace_queue.pop_front());
+
+    difference = c.compare(result);
+    if (difference != "") fail(c, difference);
+    difference = c.check_expectation(result);
+    if (difference != "") fail(c, difference);
+  endtask
+
+  task automatic accept(core_case c);
+    checked++;
+    if (result.detected) detections++;
+    if (result.early) early_ends++;
+    if ((test_name == "sweep" || test_name == "vectors") && c.block_error(result)) block_errors++;
+    last_accept_cycle = cycle;
+    void'(pending.pop_front());
+    c.dispose();
+  endtask
+
+  function automatic bit next_ready();
+    if (ready_stall > 0) begin
+      ready_stall--;
+      return 1'b0;
+    end
+    if (traffic.chance(stall_percent)) begin
+      ready_stall = traffic.range(1, stall_max);
+      return 1'b0;
+    end
+    return traffic.chance(ready_percent);
+  endfunction
+
+  initial begin : result_monitor
+    core_result_t held;
+    bit           holding;
+
+    holding = 1'b0;
+    result_ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (!rst_ni) begin
+        if (started && (result_valid || trace_valid || chan_release || busy)) begin
+          fail(null, "core output active in reset");
+        end
+        holding = 1'b0;
+      end else if (result_valid) begin
+        if (pending.size() == 0 || !pending[0].load_done_seen) begin
+          fail(null, "result offered with no loaded job");
+        end
+        if (!holding) first_offer(pending[0]);
+        else if (result !== held) fail(pending[0], "result_o changed while waiting for ready");
+        if (result_ready) begin
+          accept(pending[0]);
+          holding = 1'b0;
+        end else begin
+          held    = result;
+          holding = 1'b1;
+        end
+      end else if (holding) begin
+        fail(pending[0], "result_valid_o dropped before result_ready_i");
+      end
+
+      @(posedge clk);
+      result_ready <= next_ready();
+    end
+  end
+
+  // ==========================================================================
+  // Selection trace
+  // ==========================================================================
+
+  // Both rows of a round, slot by slot, as parent/choice/metric
+  function automatic string round_rows(core_case c, int r, int count);
+    string expected = "";
+    string seen = "";
+    for (int slot = 0; slot < L; slot++) begin
+      if (slot < count) begin
+        int parent = bng_dpi_dec_round_parent(c.dec, r, slot);
+        int choice = bng_dpi_dec_round_choice(c.dec, r, slot);
+        int metric = bng_dpi_dec_round_metric(c.dec, r, slot);
+        expected = {expected, $sformatf(" %0d/%0d/%0d", parent, choice, metric)};
+      end
+      if (trace_sel.active[slot]) begin
+        int parent = int'(trace_sel.parent[slot]);
+        int choice = int'(trace_sel.choice[slot]);
+        int metric = int'(trace_metrics[slot]);
+        seen = {seen, $sformatf(" %0d/%0d/%0d", parent, choice, metric)};
+      end
+    end
+    return $sformatf("parent/choice/metric expected%s, seen%s", expected, seen);
+  endfunction
+
+  task automatic check_round(core_case c);
+    int r = c.rounds_seen;
+    int count;
+    logic [L-1:0] active;
+    string rows;
+
+    if (r >= c.rounds) begin
+      fail(c, $sformatf("selection round %0d beyond the model's %0d", r, c.rounds));
+    end
+    count  = bng_dpi_dec_round_active(c.dec, r);
+    active = L'((1 << count) - 1);
+    if (trace_sel.active !== active) begin
+      rows = round_rows(c, r, count);
+      fail(c, $sformatf(
+           "round %0d: active expected %b seen %b, %s", r, active, trace_sel.active, rows));
+    end
+
+    for (int slot = 0; slot < count; slot++) begin
+      bit differs = int'(trace_sel.parent[slot]) != bng_dpi_dec_round_parent(c.dec, r, slot);
+      differs |= int'(trace_sel.choice[slot]) != bng_dpi_dec_round_choice(c.dec, r, slot);
+      differs |= int'(trace_metrics[slot]) != bng_dpi_dec_round_metric(c.dec, r, slot);
+      if (differs) begin
+        rows = round_rows(c, r, count);
+        fail(c, $sformatf("round %0d slot %0d differs, %s", r, slot, rows));
+      end
+    end
+
+    c.rounds_seen++;
+    rounds_checked++;
+    if (c.rounds_seen == c.rounds) void'(trace_queue.pop_front());
+  endtask
+
+  initial begin : trace_monitor
+    forever begin
+      @(negedge clk);
+      if (started && rst_ni && trace_valid) begin
+        if (trace_queue.size() == 0) fail(null, "selection round with no job in the core");
+        if (!trace_queue[0].load_done_seen)
+          fail(trace_queue[0], "selection round before load_done");
+        check_round(trace_queue[0]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Busy edges and watchdog
+  // ==========================================================================
+
+  initial begin : busy_monitor
+    automatic bit busy_q = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (started && rst_ni) begin
+        if (busy && !busy_q) busy_rise_cycle = cycle;
+        if (!busy && busy_q) busy_fall_cycle = cycle;
+        busy_q = busy;
+      end
+    end
+  end
+
+  initial begin : watchdog
+    forever begin
+      @(negedge clk);
+      if (started && pending.size() > 0 && pending[0].load_done_seen && !pending[0].offered) begin
+        automatic longint since = pending[0].load_done_cycle;
+        if (last_accept_cycle > since) since = last_accept_cycle;
+        if (cycle - since > longint'(watchdog_limit)) begin
+          automatic string what = $sformatf("no result within %0d cycles", watchdog_limit);
+          fail(pending[0], $sformatf(
+               "%s, %0d of %0d rounds seen", what, pending[0].rounds_seen, pending[0].rounds));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job submission
+  // ==========================================================================
+
+  function automatic core_case submit(string group, int a, int e, real snr_db, int flags,
+                                      rnti_kind_e rnti_kind, expect_e outcome);
+    core_case c = new(
+        group, a, e, int'(rng.next32() & 32'h7FFF_FFFF), snr_db, flags, rnti_kind, outcome
+    );
+    if (!c.create(rng)) fail(c, "the model refused a valid job");
+    load_queue.push_back(c);
+    submitted++;
+    return c;
+  endfunction
+
+  task automatic drain();
+    while (load_queue.size() > 0 || pending.size() > 0) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // E from the NR CCE sizes (108 LLRs per CCE) or anywhere from K to E_MAX
+  function automatic int pick_e(int a);
+    int k = a + CRC_LEN;
+    int sizes[$];
+    for (int al = 1; al <= 16; al *= 2) if (108 * al >= k) sizes.push_back(108 * al);
+    if (rng.chance(50)) return rng.pick(sizes);
+    return rng.range((k > 32) ? k : 32, E_MAX);
+  endfunction
+
+  function automatic rnti_kind_e pick_rnti_kind();
+    int draw = rng.range(0, 99);
+    if (draw < 50) return RntiOne;
+    if (draw < 80) return RntiRandom;
+    if (draw < 90) return RntiDuplicate;
+    return RntiLast;
+  endfunction
+
+  task automatic run_random();
+    for (int i = 0; i < job_count; i++) begin
+      int  a = rng.range(A_MIN, A_MAX);
+      int  e = pick_e(a);
+      real snr = waterfall_snr(a, e) + rng.uniform(-1.5, 1.5);
+      void'(submit("random", a, e, snr, 0, pick_rnti_kind(), ExpectAny));
+    end
+  endtask
+
+  // Directed codes, with N and mode worked out by hand from TS 38.212,
+  // sections 5.3.1 and 5.4.1.2, so a misplaced corner is caught.
+  typedef struct {
+    string name;
+    int    a;
+    int    e;
+    int    n_log2;
+    int    mode;
+  } corner_t;
+
+  task automatic run_corners();
+    corner_t corners[$];
+    corners = '{
+        '{"A min, E = K", 12, 36, 6, ModeShortening},
+        '{"A min, AL 1", 12, 108, 7, ModePuncturing},
+        '{"A min, E > 2N", 12, 1728, 9, ModeRepetition},
+        '{"A min, E max", 12, 2048, 9, ModeRepetition},
+        '{"A max, E = K", 140, 164, 8, ModeShortening},
+        '{"A max, AL 2", 140, 216, 8, ModeShortening},
+        '{"A max, AL 8", 140, 864, 9, ModeRepetition},
+        '{"A max, E > 2N", 140, 2048, 9, ModeRepetition},
+        '{"E > 2N", 60, 1100, 9, ModeRepetition},
+        '{"16K = 7E puncture", 25, 112, 7, ModePuncturing},
+        '{"16K = 7E + 16 shorten", 26, 112, 7, ModeShortening},
+        '{"16K > 7E by 7", 25, 111, 7, ModeShortening},
+        '{"16K = 7E puncture", 74, 224, 8, ModePuncturing},
+        '{"16K > 7E shorten", 75, 224, 8, ModeShortening},
+        '{"16K = 7E puncture", 130, 352, 9, ModePuncturing},
+        '{"16K > 7E shorten", 131, 352, 9, ModeShortening},
+        '{"puncture 4E < 3N", 40, 160, 8, ModePuncturing},
+        '{"puncture 4E < 3N", 100, 300, 9, ModePuncturing},
+        '{"8E = 9 x 2^(c-1)", 16, 72, 6, ModeRepetition},
+        '{"8E = 9 x 2^(c-1), 16K > 9E", 17, 72, 7, ModeShortening},
+        '{"8E > 9 x 2^(c-1)", 16, 73, 7, ModeShortening},
+        '{"16K < 9E by 16", 56, 144, 7, ModeRepetition},
+        '{"16K = 9E", 57, 144, 8, ModeShortening},
+        '{"16K < 9E by 16", 137, 288, 8, ModeRepetition},
+        '{"16K = 9E", 138, 288, 9, ModeShortening}
+    };
+
+    foreach (corners[i]) begin
+      corner_t corner = corners[i];
+      core_case c;
+      real snr = waterfall_snr(corner.a, corner.e);
+
+      c = submit(corner.name, corner.a, corner.e, 0.0, JobNoiseless, RntiOne, ExpectDetect);
+      if (c.n_log2 != corner.n_log2 || c.mode != corner.mode) begin
+        fail(c, $sformatf("corner misplaced: intended n=%0d mode=%0d", corner.n_log2, corner.mode));
+      end
+      void'(submit(corner.name, corner.a, corner.e, snr, 0, RntiOne, ExpectAny));
+      void'(submit(
+          {corner.name, ", saturated"}, corner.a, corner.e, 0.0, JobSaturated, RntiOne, ExpectDetect
+      ));
+    end
+
+    // RNTI tables
+    for (int i = 0; i < 4; i++) begin
+      int a = rng.range(A_MIN, A_MAX);
+      int e = pick_e(a);
+      void'(submit("no valid RNTI", a, e, 0.0, JobNoiseless, RntiNone, ExpectNone));
+      void'(submit("duplicate RNTIs", a, e, 0.0, JobNoiseless, RntiDuplicate, ExpectDetect));
+      void'(submit("RNTI in slot 3 only", a, e, 0.0, JobNoiseless, RntiLast, ExpectDetect));
+      void'(submit(
+          "duplicate RNTIs, noisy", a, e, waterfall_snr(a, e), 0, RntiDuplicate, ExpectAny
+      ));
+    end
+  endtask
+
+  task automatic run_noiseless();
+    for (int a = A_MIN; a <= A_MAX; a++) begin
+      void'(submit("noiseless", a, pick_e(a), 0.0, JobNoiseless, RntiOne, ExpectDetect));
+    end
+  endtask
+
+  task automatic run_early();
+    int sizes[$] = '{164, 216, 300, 432, 512, 864, 1024, 1728, 2048};
+    foreach (sizes[i]) begin
+      void'(submit(
+          "noise only",
+          A_MAX,
+          sizes[i],
+          waterfall_snr(
+              A_MAX, sizes[i]
+          ),
+          JobNoiseOnly,
+          RntiOne,
+          ExpectEarly
+      ));
+    end
+  endtask
+
+  // Both channel buffers are loaded ahead while results back up
+  task automatic run_back_to_back();
+    int payloads[$] = '{140, 12, 40, 100, 26, 60, 137, 12, 138, 74, 20, 130};
+    int sizes[$] = '{2048, 36, 108, 300, 112, 216, 288, 1728, 288, 224, 64, 352};
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (payloads[i]) begin
+        int a = payloads[i];
+        int e = sizes[i];
+        if (rng.chance(50)) begin
+          void'(submit("back to back", a, e, 0.0, JobNoiseless, RntiOne, ExpectDetect));
+        end else begin
+          void'(submit("back to back", a, e, waterfall_snr(a, e), 0, pick_rnti_kind(), ExpectAny));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic
+  // ==========================================================================
+
+  task automatic run_reset();
+    int landed[3] = '{0, 0, 0};
+
+    for (int i = 0; i < 12; i++) begin
+      int target = i % 3;
+      int waited = 0;
+
+      for (int j = 0; j < 3; j++) begin
+        int a = rng.range(A_MIN, A_MAX);
+        int e = pick_e(a);
+        void'(submit("reset", a, e, waterfall_snr(a, e), 0, RntiOne, ExpectAny));
+      end
+
+      // Reset while loading, while decoding, or with a result waiting
+      case (target)
+        0: while (!loading && waited++ < watchdog_limit) @(posedge clk);
+        1: while (!busy && waited++ < watchdog_limit) @(posedge clk);
+        default: while (!result_valid && waited++ < watchdog_limit) @(posedge clk);
+      endcase
+      repeat (rng.range(0, 40)) @(posedge clk);
+      if (loading) landed[0]++;
+      if (busy) landed[1]++;
+      if (result_valid) landed[2]++;
+
+      reset_cycles_requested = rng.range(1, 5);
+      while (reset_cycles_requested > 0) @(posedge clk);
+    end
+
+    // Jobs after the last reset run to the end
+    for (int j = 0; j < 4; j++) begin
+      int a = rng.range(A_MIN, A_MAX);
+      void'(submit("after reset", a, pick_e(a), 0.0, JobNoiseless, RntiOne, ExpectDetect));
+    end
+    drain();
+
+    $display(
+        "tb_core: %0d resets, %0d while loading, %0d while decoding, %0d with a result waiting, %0d loads in the first cycle after reset",
+        resets, landed[0], landed[1], landed[2], loads_after_reset);
+    if (loads_after_reset == 0) fail(null, "no load started in the first cycle after reset");
+    foreach (landed[k]) begin
+      if (landed[k] == 0) fail(null, $sformatf("no reset landed in state %0d", k));
+    end
+  endtask
+
+  // ==========================================================================
+  // Cycle counts
+  // ==========================================================================
+
+  task automatic run_cycles();
+    int payloads[$] = '{40, 100, 140};
+    int sizes[$] = '{1024, 512, 2048};
+
+    $display("core-cycles: FAST_LEAVES = %0d", FAST_LEAVES);
+    if (!FAST_LEAVES) begin
+      $display("core-cycles: fast leaves are off, so decodes take longer than the 500-cycle plan");
+    end
+    $display(
+        "core-cycles:   A     E    N  load_done>result  decode(busy)  start-to-start  model step cycles  model rounds");
+
+    foreach (payloads[i]) begin
+      core_case single;
+      core_case stream[$];
+      int step_cycles;
+      int rounds;
+      string busy_text;
+      real interval;
+
+      // One decode alone
+      single = submit("cycles", payloads[i], sizes[i], 0.0, JobNoiseless, RntiOne, ExpectDetect);
+      step_cycles = bng_dpi_dec_step_cycles(single.dec);
+      rounds = single.rounds;
+      drain();
+      repeat (8) @(posedge clk);
+      busy_text = "-";
+      if (busy_fall_cycle > busy_rise_cycle && busy_rise_cycle > single.load_done_cycle) begin
+        busy_text = $sformatf("%0d", busy_fall_cycle - busy_rise_cycle);
+      end
+
+      // Eight decodes back to back
+      for (int j = 0; j < 8; j++) begin
+        stream.push_back(
+            submit("cycles", payloads[i], sizes[i], 0.0, JobNoiseless, RntiOne, ExpectDetect));
+      end
+      drain();
+      interval = real'(stream[7].offer_cycle - stream[1].offer_cycle) / 6.0;
+
+      $display("core-cycles: %3d  %4d  %3d  %16d  %12s  %14.1f  %17d  %12d", payloads[i], sizes[i],
+               single.n, single.offer_cycle - single.load_done_cycle, busy_text, interval,
+               step_cycles, rounds);
+    end
+  endtask
+
+  // ==========================================================================
+  // Sweep mode for the BLER and false-alarm runs
+  // ==========================================================================
+
+  // Frame f is the model's job for seed first_seed + f
+  task automatic run_sweep();
+    int a = plusarg_int("a", 40);
+    int e = plusarg_int("e", 1024);
+    int frames = plusarg_int("frames", 100);
+    int first_seed = plusarg_int("first_seed", 1);
+    int flags = plusarg_int("flags", 0);
+    real snr = plusarg_real("snr", waterfall_snr(a, e));
+    string table_kind = plusarg_string("rntis", "one");
+    rnti_kind_e kind = (table_kind == "four") ? RntiFour : RntiOne;
+
+    core_case::forced_rnti = plusarg_int("rnti", -1);
+
+    for (int f = 0; f < frames; f++) begin
+      core_case c = new("sweep", a, e, first_seed + f, snr, flags, kind, ExpectAny);
+      if (!c.create(rng)) fail(c, "the model refused the sweep job");
+      load_queue.push_back(c);
+      submitted++;
+      while (load_queue.size() > 4) @(posedge clk);
+    end
+    drain();
+    $display(
+        "sweep: A=%0d E=%0d snr=%.2f flags=%0d rntis=%s frames=%0d block_errors=%0d detections=%0d",
+        a, e, snr, flags, table_kind, frames, block_errors, detections);
+  endtask
+
+  // Frames of a vector file written by the model's encode command. The file
+  // holds a 64-byte header of little-endian fields, then per frame A payload
+  // bytes, E stream LLRs and E unquantized LLRs as doubles.
+  function automatic int unsigned header_word(byte unsigned header[64], int at);
+    return {header[at+3], header[at+2], header[at+1], header[at]};
+  endfunction
+
+  function automatic int read_byte(int fd);
+    int value = $fgetc(fd);
+    if (value < 0) fail(null, "vector file ends inside a frame");
+    return value;
+  endfunction
+
+  task automatic run_vectors();
+    string        path = plusarg_string("vectors", "");
+    byte unsigned header                               [64];
+    int           fd;
+    int           a;
+    int           e;
+    int           frames;
+    rnti_kind_e   kind;
+
+    fd = $fopen(path, "rb");
+    if (fd == 0) fail(null, $sformatf("cannot open vector file '%s'", path));
+    foreach (header[i]) header[i] = 8'(read_byte(fd));
+    if (header[0] != "B" || header[1] != "N" || header[2] != "G" || header[3] != "V") begin
+      fail(null, $sformatf("%s is not a vector file", path));
+    end
+    if (header_word(header, 4) != 1) fail(null, "unsupported vector file version");
+
+    a                      = int'(header_word(header, 8));
+    e                      = int'(header_word(header, 12));
+    frames                 = int'(header_word(header, 24));
+    frames                 = plusarg_int("frames", frames);
+    kind                   = (plusarg_string("rntis", "one") == "four") ? RntiFour : RntiOne;
+    core_case::forced_rnti = int'(header_word(header, 16));
+
+    for (int f = 0; f < frames; f++) begin
+      core_case c = new("vectors", a, e, f, 0.0, int'(header_word(header, 20)), kind, ExpectAny);
+      bit payload[$];
+      int store[$];
+
+      for (int i = 0; i < a; i++) payload.push_back(read_byte(fd) != 0);
+
+      // Ingress saturation of the stream LLRs to the stored range
+      for (int i = 0; i < e; i++) begin
+        int value = int'(signed'(8'(read_byte(fd))));
+        if (value > STORE_LLR_MAX) value = STORE_LLR_MAX;
+        if (value < -STORE_LLR_MAX) value = -STORE_LLR_MAX;
+        store.push_back(value);
+      end
+      if ($fseek(fd, 8 * e, 1) != 0) fail(null, "vector file ends inside a frame");
+
+      if (!c.create_stored(rng, store, payload)) fail(c, "the model refused the vector job");
+      load_queue.push_back(c);
+      submitted++;
+      while (load_queue.size() > 4) @(posedge clk);
+    end
+    $fclose(fd);
+    drain();
+    $display("vectors: file=%s A=%0d E=%0d frames=%0d block_errors=%0d detections=%0d", path, a, e,
+             frames, block_errors, detections);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin : main
+    test_name      = plusarg_string("test", "random");
+    seed           = plusarg_int("seed", 1);
+    watchdog_limit = plusarg_int("watchdog", 20000);
+    job_count      = plusarg_int("jobs", 40);
+    ready_percent  = plusarg_int("ready_percent", 70);
+    stall_percent  = plusarg_int("stall_percent", 2);
+    stall_max      = plusarg_int("stall_max", 200);
+    gap_percent    = plusarg_int("gap_percent", 20);
+    gap_max        = plusarg_int("gap_max", 4);
+    idle_noise     = 1'b1;
+    rng            = new(longint'(seed));
+    traffic        = new(longint'(seed) + 64'd1000003);
+    credits        = ChanCredits;
+    started        = 1'b0;
+
+    drive_idle();
+    u_clock.reset(8);
+    started = 1'b1;
+
+    case (test_name)
+      "random":    run_random();
+      "corners":   run_corners();
+      "noiseless": run_noiseless();
+      "early":     run_early();
+      "b2b": begin
+        stall_percent = plusarg_int("stall_percent", 20);
+        stall_max     = plusarg_int("stall_max", 3000);
+        run_back_to_back();
+        drain();
+
+        // A result waiting, a decode held at its final choice and a loaded buffer
+        if (most_outstanding < 3) begin
+          fail(null, $sformatf(
+               "at most %0d jobs were in the core at once, 3 needed", most_outstanding));
+        end
+      end
+      "reset": begin
+        stall_percent = plusarg_int("stall_percent", 20);
+        stall_max     = plusarg_int("stall_max", 300);
+        run_reset();
+      end
+      "cycles": begin
+        ready_percent = 100;
+        stall_percent = 0;
+        gap_percent   = 0;
+        run_cycles();
+      end
+      // Statistical runs drive plain idle cycles, to save simulation time
+      "sweep": begin
+        ready_percent = 100;
+        stall_percent = 0;
+        gap_percent   = 0;
+        idle_noise    = 1'b0;
+        run_sweep();
+      end
+      "vectors": begin
+        ready_percent = 100;
+        stall_percent = 0;
+        gap_percent   = 0;
+        idle_noise    = 1'b0;
+        run_vectors();
+      end
+      default:     fail(null, $sformatf("unknown test %s", test_name));
+    endcase
+
+    drain();
+    if (submitted == 0 || checked + dropped != submitted) begin
+      fail(null, $sformatf(
+           "%0d decodes submitted, %0d checked, %0d dropped by reset", submitted, checked, dropped
+           ));
+    end
+    if (rounds_checked == 0) fail(null, "no selection round was compared");
+    $display(
+        "tb_core: PASS test %s seed %0d: %0d decodes, %0d detections, %0d early, %0d rounds, %0d dropped by reset",
+        test_name, seed, checked, detections, early_ends, rounds_checked, dropped);
+    $finish;
+  end
+
+endmodule
