@@ -12,3 +12,43 @@ rtl/bng_crc_tables_pkg.sv
 // Wrappers
 rtl/bng_ram_sp.sv
 rtl/bng_reset_sync.sv
+rtl/bng_fifo.sv
+
+// Register file
+rtl/bng_regs.sv
+
+// Ingress and CCE store
+rtl/bng_ingress.sv
+
+// Scheduler
+rtl/bng_sched_enum.sv
+rtl/bng_sched_endq.sv
+rtl/bng_sched.sv
+
+// Rate recovery
+rtl/bng_ratrec_code.sv
+rtl/bng_ratrec_combine.sv
+rtl/bng_ratrec_deint.sv
+rtl/bng_ratrec_frozen.sv
+rtl/bng_ratrec.sv
+
+// Decoder core
+rtl/bng_sc_label.sv
+rtl/bng_crc_kmap.sv
+rtl/bng_chanbuf.sv
+rtl/bng_sc_ctrl.sv
+rtl/bng_sc_lanes.sv
+rtl/bng_sc_leaf.sv
+rtl/bng_sc.sv
+rtl/bng_list_sort.sv
+rtl/bng_psum.sv
+rtl/bng_list.sv
+rtl/bng_crc.sv
+rtl/bng_core.sv
+
+// Result DMA
+rtl/bng_dma_format.sv
+rtl/bng_dma.sv
+
+// Top
+rtl/bng_top.sv
