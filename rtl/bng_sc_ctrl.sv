@@ -54,17 +54,11 @@ module bng_sc_ctrl
     return (label == LABEL_RATE0) || (size_log == '0);
   endfunction
 
-  function automatic logic [HeapW-1:0] heap_index(
-      logic [LOG_N_W-1:0] n_log2, logic [LOG_N_W-1:0] size_log, logic [POS_W:0] pos);
-    logic [HeapW-1:0] level_first;
-    level_first = (HeapW'(1) << (n_log2 - size_log)) - 1'b1;
-    return level_first + (pos >> size_log);
-  endfunction
-
-  // Index 2^HeapW - 1 is not a node. It reads as GENERIC.
+  // Nodes are numbered from 1 at the root, so node g has the children 2g and
+  // 2g + 1 and the label labels_i[g - 1]. Number 0 is not a node.
   node_label_e [2**HeapW-1:0] labels;
 
-  assign labels = {LABEL_GENERIC, labels_i};
+  assign labels = {labels_i, LABEL_GENERIC};
 
   state_e state_q;
   state_e state_d;
@@ -74,12 +68,12 @@ module bng_sc_ctrl
   logic final_q;
   logic final_d;
 
-  // Step in progress: parent of size 2^stage_q, child at pos_q
+  // Step in progress: parent of size 2^stage_q, child node_q
   logic right_q;
   logic root_q;
   logic [LOG_N_W-1:0] stage_q;
   logic [ChunkW-1:0] chunk_q;
-  logic [POS_W-1:0] pos_q;
+  logic [HeapW-1:0] node_q;
   logic leaf_q;
   node_label_e label_q;
 
@@ -90,25 +84,33 @@ module bng_sc_ctrl
   logic [LOG_N_W-1:0] child_log;
   logic [ChunkW-1:0] chunk_last;
   logic last_chunk;
-  logic [POS_W:0] pos_after;
+  logic [HeapW:0] node_after;
+  logic [LOG_N_W-1:0] climb;
+  logic [HeapW-1:0] sibling;
   logic walk_done;
   logic [LOG_N_W-1:0] level;
 
   assign child_log = stage_q - 1'b1;
   assign chunk_last = (int'(child_log) > ElemLog) ? ChunkW'((1 << (int'(child_log) - ElemLog)) - 1) : '0;
   assign last_chunk = (chunk_q == chunk_last);
-  assign pos_after = {1'b0, pos_q} + ((POS_W + 1)'(1) << child_log);
-  assign walk_done = (pos_after == ((POS_W + 1)'(1) << n_q));
 
-  // Level of the next right sibling: trailing zeros of the next position
+  // After a leaf the walk climbs past every right child, which are the
+  // trailing ones of node_q, and goes to the right sibling of the first left
+  // child. Climbing to the root ends the walk.
+  assign node_after = {1'b0, node_q} + 1'b1;
+
   always_comb begin
-    level = LOG_N_W'(LOG_N_MAX - 1);
-    for (int i = LOG_N_MAX - 2; i >= 0; i--) begin
-      if (pos_after[i]) begin
-        level = LOG_N_W'(i);
+    climb = LOG_N_W'(HeapW);
+    for (int i = HeapW - 1; i >= 0; i--) begin
+      if (node_after[i]) begin
+        climb = LOG_N_W'(i);
       end
     end
   end
+
+  assign sibling   = HeapW'(node_after >> climb);
+  assign walk_done = (sibling == HeapW'(1));
+  assign level     = child_log + climb;
 
   // ==========================================================================
   // Next step
@@ -116,7 +118,7 @@ module bng_sc_ctrl
 
   logic next_right;
   logic [LOG_N_W-1:0] next_stage;
-  logic [POS_W:0] next_pos;
+  logic [HeapW-1:0] next_node;
   logic [LOG_N_W-1:0] next_child_log;
   node_label_e next_label;
 
@@ -125,23 +127,20 @@ module bng_sc_ctrl
     if (state_q == StIdle) begin
       next_right     = 1'b0;
       next_stage     = n_log2_i;
-      next_pos       = '0;
+      next_node      = HeapW'(2);
       next_child_log = n_log2_i - 1'b1;
-      next_label     = labels[heap_index(n_log2_i, next_child_log, next_pos)];
+    end else if (!leaf_q) begin
+      next_right     = 1'b0;
+      next_stage     = child_log;
+      next_node      = {node_q[HeapW-2:0], 1'b0};
+      next_child_log = child_log - 1'b1;
     end else begin
-      if (!leaf_q) begin
-        next_right     = 1'b0;
-        next_stage     = child_log;
-        next_pos       = {1'b0, pos_q};
-        next_child_log = child_log - 1'b1;
-      end else begin
-        next_right     = 1'b1;
-        next_stage     = level + 1'b1;
-        next_pos       = pos_after;
-        next_child_log = level;
-      end
-      next_label = labels[heap_index(n_q, next_child_log, next_pos)];
+      next_right     = 1'b1;
+      next_stage     = level + 1'b1;
+      next_node      = sibling;
+      next_child_log = level;
     end
+    next_label = labels[next_node];
   end
 
   // ==========================================================================
@@ -232,7 +231,7 @@ module bng_sc_ctrl
       root_q  <= 1'b0;
       stage_q <= '0;
       chunk_q <= '0;
-      pos_q   <= '0;
+      node_q  <= '0;
       leaf_q  <= 1'b0;
       label_q <= LABEL_GENERIC;
     end else begin
@@ -249,7 +248,7 @@ module bng_sc_ctrl
         root_q  <= (next_stage == ((state_q == StIdle) ? n_log2_i : n_q));
         stage_q <= next_stage;
         chunk_q <= '0;
-        pos_q   <= next_pos[POS_W-1:0];
+        node_q  <= next_node;
         leaf_q  <= is_leaf(next_label, next_child_log);
         label_q <= next_label;
       end else if (issue) begin
@@ -284,7 +283,7 @@ module bng_sc_ctrl
   // Assertions
   // ==========================================================================
 
-  `BNG_ASSERT(RootNotLeaf, dec_start_o |-> !is_leaf(labels_i[0], n_log2_i))
+  `BNG_ASSERT(RootNotLeaf, dec_start_o |-> !is_leaf(labels[1], n_log2_i))
   `BNG_ASSERT(CodeSizeInRange,
               dec_start_o |-> (int'(n_log2_i) >= LOG_N_MIN) && (int'(n_log2_i) <= LOG_N_MAX))
   `BNG_ASSERT(SelectOnlyWhenWaiting, sel_valid_i |-> (state_q == StWaitSel))
@@ -292,7 +291,7 @@ module bng_sc_ctrl
   `BNG_ASSERT(EndHeldUntilLatched, (dec_end_o && final_wait_i) |=> dec_end_o && $stable(early_o))
   `BNG_ASSERT(NothingPendingAtKill, kill |-> leaf_idle_i)
   `BNG_ASSERT(SingleBitLeafSize, (issue && leaf_selects) |-> (child_log == '0))
-  `BNG_ASSERT(PositionInCode, (state_q == StRun) |-> (pos_after <= ((POS_W + 1)'(1) << n_q)))
+  `BNG_ASSERT(NodeAtChildDepth, (state_q == StRun) |-> ((node_q >> (n_q - child_log)) == HeapW'(1)))
   `BNG_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule
