@@ -318,3 +318,45 @@ least four cycles. final_wait_o is low only in the cycle the result is latched,
 after a three-cycle ranking of the final metrics and once the result register is
 free. A leaf comes at least two cycles after the previous leaf and after
 dec_start_i, and dec_start_i only when bng_crc is idle.
+
+10.3 bng_sc and bng_list Ports
+------------------------------
+
+bng_sc and bng_list exchange list operations and partial sums over the ports
+below. Partial sums x and information bits u are always given in the new slot
+order of the broadcast they come with.
+
+====================  =======  ==============================================
+Port of bng_sc        Dir      Meaning
+====================  =======  ==============================================
+dec_ready_i           in       a loaded buffer is ready
+dec_start_o           out      decode starts (also to bng_list and bng_crc)
+dec_n_log2_i          in       code length of the job
+dec_llr_i             in       channel LLRs, N_MAX x llr_t
+dec_labels_i          in       node labels, heap order of the job's own tree
+list_req_valid_o      out      list operation offered
+list_req_o            out      list_req_t
+list_req_ready_i      in       list operation accepted
+sel_valid_i, sel_i    in       selection broadcast
+active_i              in       active slots
+psum_we_o             out      write a leaf's x into the partial sums
+psum_leaf_log_o       out      log2 of the leaf size
+psum_level_o          out      stage of the first left-child ancestor
+psum_x_o              out      x per slot, 32 bits
+psum_rd_stage_o       out      partial-sum stage read for a g step
+psum_rd_chunk_o       out      64-bit chunk of that stage
+psum_rd_i             in       64 partial-sum bits per slot
+leaf_valid_o, leaf_o  out      to bng_crc (section 10.2)
+flag_valid_i          in       from bng_crc
+all_flagged_i         in       from bng_crc
+dec_end_o, early_o    out      to bng_crc
+final_wait_i          in       from bng_crc
+busy_o                out      a decode is in progress
+====================  =======  ==============================================
+
+bng_list has the mirror ports, plus metrics_o, active_o and the trace outputs
+of bng_core, which are registered one cycle after the broadcast. A list
+operation is accepted, its broadcast follows two cycles later, and the next
+operation can be accepted in the cycle after the broadcast, so a selection
+round takes three cycles. leaf_o.last is not set when the final leaf is RATE0,
+and bng_crc takes the end of the decode from dec_end_i.
