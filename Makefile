@@ -122,8 +122,8 @@ include dv/core/core.mk
 include dv/list_sort/list_sort.mk
 include dv/ratrec/ratrec.mk
 
-TESTS += test-core test-list-sort test-ratrec
+TESTS += test-core test-list-sort test-ratrec test-ratrec-cycles
 
 # Tests that fail today, each listed in the README's known issues. They run in
 # make test and are reported, and fail it only when they give no verdict.
-KNOWN_FAILING := test-ratrec-cycles
+KNOWN_FAILING :=

@@ -143,21 +143,34 @@ descriptor and code parameters, so the core can build the K map while LLRs
 arrive. load_done_o carries the frozen mask, and the core then builds the node
 labels. The three strobes go to the core named in job.core only.
 
+A channel word holds CHAN_LLRS (16) channel LLRs. Rate recovery writes each
+word as soon as every LLR in it is final, so words arrive in no fixed order and
+most of them are written while the job is still being read from the CCE store.
+The signals are listed below.
+
 ===================  =========  ============================================
 Signal               Dir        Meaning
 ===================  =========  ============================================
 load_start_o[c]      rr>core    first cycle of a job for core c
 load_job_o           rr>core    core_job_t, valid with load_start_o
-chan_we_o[c]         rr>core    write one word of 8 channel LLRs
-chan_addr_o          rr>core    word address, positions 8a to 8a+7
-chan_data_o          rr>core    chan_word_t, LLR of position 8a+j in lane j
+chan_we_o[c]         rr>core    write one word of 16 channel LLRs
+chan_addr_o          rr>core    word address, positions 16a to 16a+15
+chan_data_o          rr>core    chan_word_t, LLR of position 16a+j in lane j
 load_done_o[c]       rr>core    last cycle of the job, every word written
 frozen_o[511:0]      rr>core    frozen mask, bit i for position i (valid with
                                 load_done_o)
 ===================  =========  ============================================
 
-Every word below N/8 is written exactly once between load_start_o and
-load_done_o. Words at or above N/8 are not written and not read.
+Every word below N/16 is written exactly once, in any order, from the
+load_start_o cycle to the load_done_o cycle. The first word may share the
+load_start_o cycle and the last word the load_done_o cycle. Words at or above
+N/16 are not written and not read. load_start_o and load_done_o never fall in
+the same cycle, so a core always sees one job's load_done_o before the next
+job's load_start_o.
+
+A job takes at most E/8 + 16 cycles. This holds for the latency from job
+acceptance to load_done_o when rate recovery is otherwise idle, and for the
+interval between load_done_o pulses of jobs issued back to back.
 
 7. Core to DMA and Scheduler
 ============================

@@ -176,9 +176,28 @@ module bng_chanbuf
   // ==========================================================================
 
 `ifdef BNG_ASSERT_ON
-  logic [LOG_N_W-1:0] load_n_log2;
+  localparam int unsigned WordShift = $clog2(CHAN_LLRS);
 
-  assign load_n_log2 = load_start_i ? load_job_i.code.n_log2 : job_q[load_ptr_q].code.n_log2;
+  logic [   LOG_N_W-1:0] load_n_log2;
+  logic [CHAN_WORDS-1:0] written_q;
+  logic [CHAN_WORDS-1:0] written_now;
+  logic [CHAN_WORDS-1:0] words_below_n;
+
+  assign load_n_log2   = load_start_i ? load_job_i.code.n_log2 : job_q[load_ptr_q].code.n_log2;
+  assign written_now   = chan_we_i ? (CHAN_WORDS'(1'b1) << chan_addr_i) : '0;
+  assign words_below_n = ~({CHAN_WORDS{1'b1}} << (CHAN_WORDS >> (LOG_N_MAX - int'(load_n_log2))));
+
+  // Words written since load_start_i, which may share its cycle with the
+  // first word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (load_start_i) begin
+      written_q <= written_now;
+    end else begin
+      written_q <= written_q | written_now;
+    end
+  end
 `endif
 
   `BNG_ASSERT_KNOWN(LoadStartKnown, load_start_i)
@@ -188,8 +207,11 @@ module bng_chanbuf
   `BNG_ASSERT_KNOWN(DecReleaseKnown, dec_release_i)
   `BNG_ASSERT(LoadNeedsFreeBuffer, load_start_i |-> state_q[load_ptr_q] == BUF_FREE)
   `BNG_ASSERT(WriteOnlyIntoLoad, chan_we_i |-> (state_q[load_ptr_q] == BUF_LOAD || load_start_i))
-  `BNG_ASSERT(WriteBelowN, chan_we_i |-> (({chan_addr_i, 3'b000} >> load_n_log2) == '0))
+  `BNG_ASSERT(WriteBelowN, chan_we_i |-> (({chan_addr_i, WordShift'(0)} >> load_n_log2) == '0))
+  `BNG_ASSERT(WriteOnce, (chan_we_i && !load_start_i) |-> ((written_q & written_now) == '0))
   `BNG_ASSERT(DoneOnlyAfterStart, load_done_i |-> state_q[load_ptr_q] == BUF_LOAD)
+  `BNG_ASSERT(DoneAllWritten, load_done_i |-> ((written_q | written_now) == words_below_n))
+  `BNG_ASSERT(StartNotWithDone, !(load_start_i && load_done_i))
   `BNG_ASSERT(NoLoadIntoDecodeBuffer, chan_we_i |-> !(dec_busy && dec_ptr_q == load_ptr_q))
   `BNG_ASSERT(LabelerFree, load_done_i |-> !label_start_q)
   `BNG_ASSERT(StartOnlyWhenReady, dec_start_i |-> dec_ready_o)

@@ -190,10 +190,17 @@ package bng_pkg;
   // Rate recovery to core: channel buffer load
   // ==========================================================================
 
-  localparam int unsigned CHAN_WORDS  = N_MAX / WORD_LLRS;  // 64
-  localparam int unsigned CHAN_ADDR_W = 6;
+  localparam int unsigned CHAN_LLRS   = 16;
+  localparam int unsigned CHAN_WORDS  = N_MAX / CHAN_LLRS;  // 32
+  localparam int unsigned CHAN_ADDR_W = 5;
 
-  typedef logic [WORD_LLRS-1:0][LLR_W-1:0] chan_word_t;
+  typedef logic [CHAN_LLRS-1:0][LLR_W-1:0] chan_word_t;
+
+  // Combining buffer inside rate recovery, one CCE store word per entry
+  localparam int unsigned CBUF_WORDS  = N_MAX / WORD_LLRS;  // 64
+  localparam int unsigned CBUF_ADDR_W = 6;
+
+  typedef logic [WORD_LLRS-1:0][LLR_W-1:0] cbuf_word_t;
 
   // ==========================================================================
   // Core internals: selection, leaf and CRC interfaces

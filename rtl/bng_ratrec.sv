@@ -47,7 +47,7 @@ module bng_ratrec
   logic      [STORE_ADDR_W-1:0] setup_base_addr;
   logic      [             2:0] setup_base_shift;
   logic      [      ReadsW-1:0] setup_reads;
-  logic      [ CHAN_ADDR_W-1:0] setup_first_word;
+  logic      [ CBUF_ADDR_W-1:0] setup_first_word;
   logic      [       POS_W-1:0] setup_punct_len;
   logic      [       POS_W-1:0] setup_prefix_len;
 
@@ -74,33 +74,33 @@ module bng_ratrec
   // Combining job
   // ==========================================================================
 
-  // One job owns the combining buffer from its first read until the copy
-  // into the write-out buffer, so its context also serves the read stage.
+  // One job owns the combining buffer from its first read until its last
+  // channel word is picked. Its context also serves the write-out, which
+  // ends one cycle after that pick, before the next job can change it.
   logic                  comb_busy_q;
-  logic                  comb_done_q;
+  logic                  launch_q;
   core_job_t             comb_job_q;
   logic      [POS_W-1:0] comb_punct_len_q;
   logic      [POS_W-1:0] comb_prefix_len_q;
 
   logic                  read_start;
-  logic                  copy_fire;
-  logic                  last_combined;
+  logic                  pick;
+  logic                  pick_last;
+  logic                  last_pick;
+  logic                  frozen_busy;
+
+  assign last_pick = pick && pick_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       comb_busy_q <= 1'b0;
-      comb_done_q <= 1'b0;
+      launch_q    <= 1'b0;
     end else begin
+      launch_q <= read_start;
       if (read_start) begin
         comb_busy_q <= 1'b1;
-      end else if (copy_fire) begin
+      end else if (last_pick) begin
         comb_busy_q <= 1'b0;
-      end
-
-      if (last_combined) begin
-        comb_done_q <= 1'b1;
-      end else if (copy_fire) begin
-        comb_done_q <= 1'b0;
       end
     end
   end
@@ -124,16 +124,22 @@ module bng_ratrec
   logic [      ReadsW-1:0] rd_left_q;
   logic [             2:0] rd_shift_q;
   logic [         E_W-1:0] rd_span_q;
-  logic [ CHAN_ADDR_W-1:0] rd_word_q;
-  logic [ CHAN_ADDR_W-1:0] rd_wrap_q;
+  logic [ CBUF_ADDR_W-1:0] rd_word_q;
+  logic [ CBUF_ADDR_W-1:0] rd_wrap_q;
   logic                    rd_repeat_q;
   logic                    rd_first_pass_q;
+  logic [   CBUF_ADDR_W:0] rd_pass_words_q;
   logic                    rd_last;
+  logic                    rd_final;
   logic [   WORD_LLRS-1:0] rd_mask;
 
   assign rd_last    = rd_active_q && (rd_left_q == ReadsW'(1));
-  assign read_start = setup_valid && (!rd_active_q || rd_last) && (!comb_busy_q || copy_fire);
+  assign read_start = setup_valid && !comb_busy_q;
   assign setup_take = read_start;
+
+  // Each word's last combining write is final. Under repetition these are
+  // the last N/8 words read, otherwise every word is read once.
+  assign rd_final   = !rd_repeat_q || (rd_left_q <= ReadsW'(rd_pass_words_q));
 
   // Lanes past the last LLR add nothing in the last word of a repetition
   for (genvar j = 0; j < WORD_LLRS; j++) begin : gen_mask
@@ -153,18 +159,21 @@ module bng_ratrec
       rd_wrap_q       <= '0;
       rd_repeat_q     <= 1'b0;
       rd_first_pass_q <= 1'b0;
+      rd_pass_words_q <= '0;
     end else if (read_start) begin
-      rd_active_q     <= 1'b1;
-      rd_first_q      <= 1'b1;
-      rd_buffer_q     <= setup_job.job.buffer;
-      rd_addr_q       <= setup_base_addr;
-      rd_left_q       <= setup_reads;
-      rd_shift_q      <= setup_base_shift;
-      rd_span_q       <= setup_job.job.e;
-      rd_word_q       <= (setup_job.code.mode == MODE_PUNCTURE) ? setup_first_word : '0;
-      rd_wrap_q       <= {CHAN_ADDR_W{1'b1}} >> (LOG_N_W'(LOG_N_MAX) - setup_job.code.n_log2);
-      rd_repeat_q     <= (setup_job.code.mode == MODE_REPEAT);
+      rd_active_q <= 1'b1;
+      rd_first_q <= 1'b1;
+      rd_buffer_q <= setup_job.job.buffer;
+      rd_addr_q <= setup_base_addr;
+      rd_left_q <= setup_reads;
+      rd_shift_q <= setup_base_shift;
+      rd_span_q <= setup_job.job.e;
+      rd_word_q <= (setup_job.code.mode == MODE_PUNCTURE) ? setup_first_word : '0;
+      rd_wrap_q <= {CBUF_ADDR_W{1'b1}} >> (LOG_N_W'(LOG_N_MAX) - setup_job.code.n_log2);
+      rd_repeat_q <= (setup_job.code.mode == MODE_REPEAT);
       rd_first_pass_q <= 1'b1;
+      rd_pass_words_q <= (CBUF_ADDR_W + 1)'(CBUF_WORDS) >>
+          (LOG_N_W'(LOG_N_MAX) - setup_job.code.n_log2);
     end else if (rd_active_q) begin
       rd_active_q <= !rd_last;
       rd_first_q  <= 1'b0;
@@ -176,7 +185,7 @@ module bng_ratrec
           rd_word_q       <= '0;
           rd_first_pass_q <= 1'b0;
         end else begin
-          rd_word_q <= rd_word_q + CHAN_ADDR_W'(1);
+          rd_word_q <= rd_word_q + CBUF_ADDR_W'(1);
         end
       end
     end
@@ -194,34 +203,34 @@ module bng_ratrec
   // Read 0 only primes the previous word.
   logic                          data_valid_q;
   logic                          data_out_q;
-  logic                          data_last_q;
   logic                          data_buffer_q;
   logic        [            2:0] data_shift_q;
-  logic        [CHAN_ADDR_W-1:0] data_word_q;
+  logic        [CBUF_ADDR_W-1:0] data_word_q;
   logic        [  WORD_LLRS-1:0] data_mask_q;
   logic                          data_add_q;
+  logic                          data_final_q;
   store_word_t                   prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_valid_q  <= 1'b0;
       data_out_q    <= 1'b0;
-      data_last_q   <= 1'b0;
       data_buffer_q <= 1'b0;
       data_shift_q  <= '0;
       data_word_q   <= '0;
       data_mask_q   <= '0;
       data_add_q    <= 1'b0;
+      data_final_q  <= 1'b0;
     end else begin
       data_valid_q <= rd_active_q;
       if (rd_active_q) begin
         data_out_q    <= !rd_first_q;
-        data_last_q   <= rd_last;
         data_buffer_q <= rd_buffer_q;
         data_shift_q  <= rd_shift_q;
         data_word_q   <= rd_word_q;
         data_mask_q   <= rd_mask;
         data_add_q    <= rd_repeat_q && !rd_first_pass_q;
+        data_final_q  <= rd_final;
       end
     end
   end
@@ -248,26 +257,26 @@ module bng_ratrec
   // ==========================================================================
 
   logic                          cb_valid_q;
-  logic                          cb_last_q;
-  logic        [CHAN_ADDR_W-1:0] cb_word_q;
+  logic        [CBUF_ADDR_W-1:0] cb_word_q;
   logic        [  WORD_LLRS-1:0] cb_mask_q;
   logic                          cb_add_q;
+  logic                          cb_final_q;
   store_word_t                   cb_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cb_valid_q <= 1'b0;
-      cb_last_q  <= 1'b0;
       cb_word_q  <= '0;
       cb_mask_q  <= '0;
       cb_add_q   <= 1'b0;
+      cb_final_q <= 1'b0;
     end else begin
       cb_valid_q <= data_valid_q && data_out_q;
       if (data_valid_q && data_out_q) begin
-        cb_last_q <= data_last_q;
-        cb_word_q <= data_word_q;
-        cb_mask_q <= data_mask_q;
-        cb_add_q  <= data_add_q;
+        cb_word_q  <= data_word_q;
+        cb_mask_q  <= data_mask_q;
+        cb_add_q   <= data_add_q;
+        cb_final_q <= data_final_q;
       end
     end
   end
@@ -278,9 +287,7 @@ module bng_ratrec
     end
   end
 
-  assign last_combined = cb_valid_q && cb_last_q;
-
-  chan_word_t [CHAN_WORDS-1:0] hold_words;
+  cbuf_word_t [CBUF_WORDS-1:0] comb_words;
 
   bng_ratrec_combine u_combine (
       .clk_i       (clk_i),
@@ -290,99 +297,67 @@ module bng_ratrec
       .comb_add_i  (cb_add_q),
       .comb_mask_i (cb_mask_q),
       .comb_data_i (cb_data_q),
-      .copy_i      (copy_fire),
-      .words_o     (hold_words)
+      .words_o     (comb_words)
   );
 
   // ==========================================================================
   // Write-out
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    OUT_IDLE  = 2'd0,
-    OUT_START = 2'd1,
-    OUT_WRITE = 2'd2,
-    OUT_DONE  = 2'd3
-  } out_state_e;
-
-  out_state_e                   out_state_q;
-  logic       [CHAN_ADDR_W-1:0] out_addr_q;
-  logic       [CHAN_ADDR_W-1:0] out_last_addr;
-  core_job_t                    out_job_q;
-  logic       [      POS_W-1:0] out_punct_len_q;
-  logic       [      POS_W-1:0] out_prefix_len_q;
-  logic       [  NUM_CORES-1:0] out_core;
+  logic       [  CBUF_ADDR_W:0] start_end_word;
+  logic       [        POS_W:0] comb_max_from;
+  logic                         out_valid;
+  logic                         out_last;
+  logic       [CHAN_ADDR_W-1:0] out_addr;
   chan_word_t                   out_word;
 
-  assign copy_fire     = comb_done_q && (out_state_q == OUT_IDLE || out_state_q == OUT_DONE);
-  assign out_last_addr = {CHAN_ADDR_W{1'b1}} >> (LOG_N_W'(LOG_N_MAX) - out_job_q.code.n_log2);
-
+  // A shortened job touches one word per read after the priming read
   always_comb begin
-    out_core = '0;
-    out_core[out_job_q.job.core] = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_state_q <= OUT_IDLE;
-      out_addr_q  <= '0;
+    if (setup_job.code.mode == MODE_SHORTEN) begin
+      start_end_word = (CBUF_ADDR_W + 1)'(setup_reads - ReadsW'(1));
     end else begin
-      case (out_state_q)
-        OUT_START: begin
-          out_state_q <= OUT_WRITE;
-          out_addr_q  <= '0;
-        end
-        OUT_WRITE: begin
-          out_addr_q <= out_addr_q + CHAN_ADDR_W'(1);
-          if (out_addr_q == out_last_addr) begin
-            out_state_q <= OUT_DONE;
-          end
-        end
-        default: begin
-          out_state_q <= copy_fire ? OUT_START : OUT_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (copy_fire) begin
-      out_job_q        <= comb_job_q;
-      out_punct_len_q  <= comb_punct_len_q;
-      out_prefix_len_q <= comb_prefix_len_q;
+      start_end_word = (CBUF_ADDR_W + 1)'(CBUF_WORDS);
     end
   end
 
   // Punctured positions read 0 and shortened positions +127
-  logic [POS_W:0] out_max_from;
-
-  assign out_max_from = (out_job_q.code.mode == MODE_SHORTEN) ? (POS_W + 1)'(out_job_q.job.e)
-                                                              : (POS_W + 1)'(N_MAX);
+  assign comb_max_from = (comb_job_q.code.mode == MODE_SHORTEN) ? (POS_W + 1)'(comb_job_q.job.e)
+                                                               : (POS_W + 1)'(N_MAX);
 
   bng_ratrec_deint u_deint (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (out_state_q == OUT_WRITE),
-      .n_log2_i    (out_job_q.code.n_log2),
-      .addr_i      (out_addr_q),
-      .zero_below_i(out_punct_len_q),
-      .max_from_i  (out_max_from),
-      .words_i     (hold_words),
-      .data_o      (out_word)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (read_start),
+      .first_word_i (setup_first_word),
+      .end_word_i   (start_end_word),
+      .n_log2_i     (comb_job_q.code.n_log2),
+      .zero_below_i (comb_punct_len_q),
+      .max_from_i   (comb_max_from),
+      .final_i      (cb_valid_q && cb_final_q),
+      .final_index_i(cb_word_q),
+      .enable_i     (comb_busy_q),
+      .last_enable_i(!launch_q && !frozen_busy),
+      .pick_o       (pick),
+      .pick_last_o  (pick_last),
+      .words_i      (comb_words),
+      .valid_o      (out_valid),
+      .last_o       (out_last),
+      .addr_o       (out_addr),
+      .data_o       (out_word)
   );
 
-  logic frozen_busy;
-
+  // Started in the cycle after the read start, in which the previous job's
+  // load_done_o can still fall and must see that job's mask
   bng_ratrec_frozen u_frozen (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (out_state_q == OUT_START),
-      .n_log2_i    (out_job_q.code.n_log2),
-      .k_i         (out_job_q.code.k),
-      .mode_i      (out_job_q.code.mode),
-      .punct_len_i (out_punct_len_q),
-      .prefix_len_i(out_prefix_len_q),
-      .e_i         (out_job_q.job.e),
+      .start_i     (launch_q),
+      .n_log2_i    (comb_job_q.code.n_log2),
+      .k_i         (comb_job_q.code.k),
+      .mode_i      (comb_job_q.code.mode),
+      .punct_len_i (comb_punct_len_q),
+      .prefix_len_i(comb_prefix_len_q),
+      .e_i         (comb_job_q.job.e),
       .busy_o      (frozen_busy),
       .frozen_o    (frozen_o)
   );
@@ -391,12 +366,20 @@ module bng_ratrec
   // Core outputs
   // ==========================================================================
 
+  logic       [  NUM_CORES-1:0] comb_core;
   logic       [  NUM_CORES-1:0] load_start_q;
   logic       [  NUM_CORES-1:0] chan_we_q;
   logic       [CHAN_ADDR_W-1:0] chan_addr_q;
   chan_word_t                   chan_data_q;
   logic       [  NUM_CORES-1:0] load_done_q;
 
+  always_comb begin
+    comb_core = '0;
+    comb_core[comb_job_q.job.core] = 1'b1;
+  end
+
+  // load_start_o comes two cycles after the read start and the previous
+  // load_done_o at most one, so the two never meet
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_start_q <= '0;
@@ -404,25 +387,23 @@ module bng_ratrec
       chan_addr_q  <= '0;
       load_done_q  <= '0;
     end else begin
-      load_start_q <= (out_state_q == OUT_START) ? out_core : '0;
-      chan_we_q    <= (out_state_q == OUT_WRITE) ? out_core : '0;
-      load_done_q  <= (out_state_q == OUT_DONE) ? out_core : '0;
-      if (out_state_q == OUT_WRITE) begin
-        chan_addr_q <= out_addr_q;
+      load_start_q <= launch_q ? comb_core : '0;
+      chan_we_q    <= out_valid ? comb_core : '0;
+      load_done_q  <= (out_valid && out_last) ? comb_core : '0;
+      if (out_valid) begin
+        chan_addr_q <= out_addr;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_state_q == OUT_WRITE) begin
+    if (out_valid) begin
       chan_data_q <= out_word;
     end
   end
 
-  // load_job_o holds from the copy until the next copy, which comes after
-  // load_done_o
   assign load_start_o = load_start_q;
-  assign load_job_o   = out_job_q;
+  assign load_job_o   = comb_job_q;
   assign chan_we_o    = chan_we_q;
   assign chan_addr_o  = chan_addr_q;
   assign chan_data_o  = chan_data_q;
@@ -438,8 +419,7 @@ module bng_ratrec
                              (data_valid_q && (data_buffer_q == 1'(b)));
   end
 
-  assign rr_idle_o = !setup_held && !comb_busy_q && (out_state_q == OUT_IDLE) &&
-                     (load_done_q == '0);
+  assign rr_idle_o = !setup_held && !comb_busy_q && !out_valid && (load_done_q == '0);
 
   // ==========================================================================
   // Assertions
@@ -453,26 +433,37 @@ module bng_ratrec
   `BNG_ASSERT_ONEHOT0(StartOneCore, load_start_o)
   `BNG_ASSERT_ONEHOT0(WriteOneCore, chan_we_o)
   `BNG_ASSERT_ONEHOT0(DoneOneCore, load_done_o)
-  `BNG_ASSERT(StrobesApart, $onehot0({|load_start_o, |chan_we_o, |load_done_o}))
+  `BNG_ASSERT(StartApart, (load_start_o != '0) |-> (chan_we_o == '0) && (load_done_o == '0))
+  `BNG_ASSERT(DoneWithLastWrite, (load_done_o != '0) |-> (chan_we_o == load_done_o))
   `BNG_ASSERT(ReadingCoversReads, store_rd_o |-> rr_reading_o[store_rd_buffer_o])
   `BNG_ASSERT(ReadsOwnJob, store_rd_o |-> comb_busy_q && (rd_buffer_q == comb_job_q.job.buffer))
-  `BNG_ASSERT(CombineInJob, cb_valid_q |-> comb_busy_q && !comb_done_q)
-  `BNG_ASSERT(CopyAfterCombine, copy_fire |-> !rd_active_q && !data_valid_q && !cb_valid_q)
-  `BNG_ASSERT(FirstWriteAtZero, $past(|load_start_o) |-> ((chan_we_o != '0) && chan_addr_o == '0))
-  `BNG_ASSERT(WritesInOrder, ((chan_we_o != '0) && $past(chan_we_o != '0)
-                             ) |-> (chan_addr_o == $past(chan_addr_o) + CHAN_ADDR_W'(1)))
-  `BNG_ASSERT(
-      DoneAfterLastWrite,
-      (load_done_o != '0) |-> ($past(chan_we_o)
-      == load_done_o) && (chan_addr_o == ({CHAN_ADDR_W{1'b1}} >> (LOG_N_W'(LOG_N_MAX) - $past
-      (out_job_q.code.n_log2)))))
-  `BNG_ASSERT(FrozenReady, (out_state_q == OUT_DONE) |-> !frozen_busy)
+  `BNG_ASSERT(CombineInJob, cb_valid_q |-> comb_busy_q)
+  `BNG_ASSERT(LastPickAfterCombine, last_pick |-> !rd_active_q && !data_valid_q && !cb_valid_q)
+  `BNG_ASSERT(JobHeldForLoadStart, launch_q |=> $stable(comb_job_q))
+  `BNG_ASSERT(FrozenReady, last_pick |-> !frozen_busy && !launch_q)
   // Positions at and above N stay frozen, so the mask holds exactly K zeros
-  `BNG_ASSERT(FrozenCountsK, (out_state_q == OUT_DONE) |-> (N_MAX - $countones(frozen_o)
-                             == int'(out_job_q.code.k)))
+  `BNG_ASSERT(FrozenCountsK, last_pick |-> (N_MAX - $countones(frozen_o)
+                             == int'(comb_job_q.code.k)))
+  `BNG_ASSERT(FrozenHeldAtDone, (load_done_o != '0) |-> $stable(frozen_o) && !frozen_busy)
   `BNG_ASSERT(IdleMeansReady, (rr_idle_o && $past(rst_ni)) |-> job_ready_o)
 
-  `BNG_COVER(CoverBackToBack, copy_fire && (out_state_q == OUT_DONE))
-  `BNG_COVER(CoverStartWhileCopy, read_start && copy_fire)
+`ifdef BNG_ASSERT_ON
+  // Each core sees load_start_o, its words, then load_done_o
+  logic [NUM_CORES-1:0] loading_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loading_q <= '0;
+    end else begin
+      loading_q <= (loading_q | load_start_o) & ~load_done_o;
+    end
+  end
+`endif
+
+  `BNG_ASSERT(StartOutsideLoad, (load_start_o & loading_q) == '0)
+  `BNG_ASSERT(WriteInsideLoad, (chan_we_o & ~loading_q) == '0)
+
+  `BNG_COVER(CoverBackToBack, read_start && launch_q == 1'b0 && $past(last_pick))
+  `BNG_COVER(CoverStartDuringDone, launch_q && (load_done_q != '0))
 
 endmodule

@@ -28,7 +28,7 @@ module bng_ratrec_code
     output logic      [STORE_ADDR_W-1:0] base_addr_o,
     output logic      [             2:0] base_shift_o,
     output logic      [      ReadsW-1:0] reads_o,
-    output logic      [ CHAN_ADDR_W-1:0] first_word_o,
+    output logic      [ CBUF_ADDR_W-1:0] first_word_o,
     output logic      [       POS_W-1:0] punct_len_o,
     output logic      [       POS_W-1:0] prefix_len_o
 );
@@ -200,7 +200,7 @@ module bng_ratrec_code
       base_shift_o            <= start_llr[2:0];
 
       if (mode == MODE_PUNCTURE) begin
-        first_word_o <= missing[CHAN_ADDR_W+2:3];
+        first_word_o <= missing[CBUF_ADDR_W+2:3];
         reads_o      <= ReadsW'((size >> 3) - (missing >> 3) + WideW'(1));
         punct_len_o  <= missing[POS_W-1:0];
         prefix_len_o <= prefix_len;

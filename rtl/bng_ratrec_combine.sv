@@ -1,5 +1,5 @@
 // ============================================================================
-// bng_ratrec_combine.sv : circular-buffer combining and hand-over buffer
+// bng_ratrec_combine.sv : circular-buffer combining buffer
 // ============================================================================
 
 `include "bng_assert.svh"
@@ -12,27 +12,24 @@ module bng_ratrec_combine
 
     // One realigned word per cycle
     input logic                          comb_valid_i,
-    input logic        [CHAN_ADDR_W-1:0] comb_index_i,
+    input logic        [CBUF_ADDR_W-1:0] comb_index_i,
     input logic                          comb_add_i,
     input logic        [  WORD_LLRS-1:0] comb_mask_i,
     input store_word_t                   comb_data_i,
 
-    // Hand-over to the write-out buffer
-    input logic copy_i,
-
-    output chan_word_t [CHAN_WORDS-1:0] words_o
+    output cbuf_word_t [CBUF_WORDS-1:0] words_o
 );
 
   // ==========================================================================
-  // Combining buffer
+  // Saturating addition
   // ==========================================================================
 
   localparam logic signed [LLR_W-1:0] LlrHigh = LLR_W'(LLR_MAX);
   localparam logic signed [LLR_W-1:0] LlrLow = -LlrHigh;
 
-  chan_word_t combine_q[CHAN_WORDS];
-  chan_word_t old_word;
-  chan_word_t new_word;
+  cbuf_word_t combine_q[CBUF_WORDS];
+  cbuf_word_t old_word;
+  cbuf_word_t new_word;
 
   assign old_word = combine_q[comb_index_i];
 
@@ -62,26 +59,18 @@ module bng_ratrec_combine
     end
   end
 
+  // ==========================================================================
+  // Buffer
+  // ==========================================================================
+
   always_ff @(posedge clk_i) begin
     if (comb_valid_i) begin
       combine_q[comb_index_i] <= new_word;
     end
   end
 
-  // ==========================================================================
-  // Write-out buffer
-  // ==========================================================================
-
-  chan_word_t hold_q[CHAN_WORDS];
-
-  for (genvar w = 0; w < CHAN_WORDS; w++) begin : gen_word
-    always_ff @(posedge clk_i) begin
-      if (copy_i) begin
-        hold_q[w] <= combine_q[w];
-      end
-    end
-
-    assign words_o[w] = hold_q[w];
+  for (genvar w = 0; w < CBUF_WORDS; w++) begin : gen_word
+    assign words_o[w] = combine_q[w];
   end
 
   // ==========================================================================
@@ -89,7 +78,6 @@ module bng_ratrec_combine
   // ==========================================================================
 
   `BNG_ASSERT_KNOWN(CombValidKnown, comb_valid_i)
-  `BNG_ASSERT_KNOWN(CopyKnown, copy_i)
   `BNG_ASSERT(CombKnown, comb_valid_i |-> !$isunknown({comb_index_i, comb_add_i, comb_mask_i,
                                                        comb_data_i}))
 

@@ -254,8 +254,8 @@ package bng_core_tb_pkg;
 
     function chan_word_t chan_word(int word);
       chan_word_t value;
-      for (int j = 0; j < WORD_LLRS; j++) begin
-        value[j] = LLR_W'(bng_dpi_job_chan_llr(job, WORD_LLRS * word + j));
+      for (int j = 0; j < CHAN_LLRS; j++) begin
+        value[j] = LLR_W'(bng_dpi_job_chan_llr(job, CHAN_LLRS * word + j));
       end
       return value;
     endfunction

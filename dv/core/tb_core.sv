@@ -177,6 +177,8 @@ module tb_core;
   task automatic load(core_case c);
     int order[$];
     bit aborted;
+    bit share_start;
+    bit share_done;
 
     credits--;
     pending.push_back(c);
@@ -187,20 +189,27 @@ module tb_core;
     load_start <= 1'b1;
     load_job   <= c.descriptor;
 
-    // Words start in the cycle after load_start, in random order
-    traffic.permutation(c.n / WORD_LLRS, order);
+    // Words go in random order. The first may share the load_start cycle and
+    // the last the load_done cycle.
+    traffic.permutation(c.n / CHAN_LLRS, order);
+    share_start = traffic.chance(25);
+    share_done  = traffic.chance(25);
     foreach (order[i]) begin
-      skip_cycles(draw_gap(), aborted);
-      if (!aborted) next_cycle(aborted);
-      if (aborted) return;
+      if (i != 0 || !share_start) begin
+        skip_cycles(draw_gap(), aborted);
+        if (!aborted) next_cycle(aborted);
+        if (aborted) return;
+      end
       chan_we   <= 1'b1;
       chan_addr <= CHAN_ADDR_W'(order[i]);
       chan_data <= c.chan_word(order[i]);
     end
 
-    skip_cycles(draw_gap(), aborted);
-    if (!aborted) next_cycle(aborted);
-    if (aborted) return;
+    if (!share_done) begin
+      skip_cycles(draw_gap(), aborted);
+      if (!aborted) next_cycle(aborted);
+      if (aborted) return;
+    end
     load_done <= 1'b1;
     frozen    <= c.frozen_mask(traffic);
     c.load_done_seen = 1'b1;

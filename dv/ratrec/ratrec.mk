@@ -34,12 +34,9 @@ test-ratrec: $(RATREC_BIN)
 	done; \
 	[ $$failed -eq 0 ]
 
-# Known issue: fails while any job interval is above E/8 + 16. Prints its
-# verdict and fails only when the run gives none.
+# Interval and latency of every job against E/8 + 16
 test-ratrec-cycles: $(RATREC_BIN)
 	@log=$(RATREC_DIR)/cycles.log; \
 	$(RATREC_BIN) +test=cycles $(RATREC_RUN) > $$log 2>&1 || true; \
 	grep -h '^tb_ratrec: cycles' $$log || true; \
-	if grep -q '^tb_ratrec: PASS' $$log; then echo "verdict: PASS"; \
-	elif grep -q 'FAIL' $$log; then echo "verdict: FAIL"; \
-	else tail -n 5 $$log; exit 1; fi
+	grep -q '^tb_ratrec: PASS' $$log || { grep -m 3 'FAIL' $$log || tail -n 5 $$log; exit 1; }

@@ -318,10 +318,10 @@ module tb_ratrec;
   // Load monitor
   // ==========================================================================
 
-  job_rec        loading   [NUM_CORES];
-  bit     [63:0] written   [NUM_CORES];
-  int            chan_seen [NUM_CORES] [N_MAX];
-  int            jobs_done;
+  job_rec                  loading   [NUM_CORES];
+  bit     [CHAN_WORDS-1:0] written   [NUM_CORES];
+  int                      chan_seen [NUM_CORES] [N_MAX];
+  int                      jobs_done;
 
   function automatic void check_load(logic [CORE_W-1:0] c);
     job_rec rec = loading[c];
@@ -358,9 +358,11 @@ module tb_ratrec;
         break;
       end
     end
-    if (written[c] != ((64'(1) << (n / WORD_LLRS)) - 1) && n / WORD_LLRS < 64 ||
-        n / WORD_LLRS == 64 && written[c] != '1) begin
-      fail($sformatf("job %0d words written %h", rec.id, written[c]));
+    for (int a = 0; a < CHAN_WORDS; a++) begin
+      if (written[c][a] != (a < n / CHAN_LLRS)) begin
+        fail($sformatf("job %0d words written %h", rec.id, written[c]));
+        break;
+      end
     end
     checked++;
   endfunction
@@ -419,14 +421,14 @@ module tb_ratrec;
         if (chan_we[c]) begin
           if (loading[c] == null) begin
             fail($sformatf("core %0d write outside a load", c));
-          end else if (int'(chan_addr) >= loading[c].n / WORD_LLRS) begin
+          end else if (int'(chan_addr) >= loading[c].n / CHAN_LLRS) begin
             fail($sformatf("core %0d write to word %0d past N", c, chan_addr));
           end else if (written[c][chan_addr]) begin
             fail($sformatf("core %0d word %0d written twice", c, chan_addr));
           end else begin
             written[c][chan_addr] = 1'b1;
-            for (int j = 0; j < WORD_LLRS; j++) begin
-              chan_seen[c][int'(chan_addr)*WORD_LLRS+j] = int'(signed'(chan_data[j]));
+            for (int j = 0; j < CHAN_LLRS; j++) begin
+              chan_seen[c][int'(chan_addr)*CHAN_LLRS+j] = int'(signed'(chan_data[j]));
             end
           end
         end
@@ -604,8 +606,9 @@ module tb_ratrec;
     check_no_stream_events();
   endtask
 
-  // Back-to-back identical codes: the steady interval between load_done
-  // pulses, and the latency of the first job from acceptance to load_done
+  // Back-to-back identical codes. The steady interval between load_done
+  // pulses and the first job's latency from acceptance to load_done must
+  // both stay within E/8 + 16.
   task automatic test_cycles();
     int cases[$][2];
     int misses = 0;
@@ -621,17 +624,24 @@ module tb_ratrec;
         '{140, 2048},
         '{40, 300},
         '{140, 260},
-        '{100, 512}
+        '{100, 512},
+        '{12, 37},
+        '{20, 101},
+        '{131, 289},
+        '{100, 511},
+        '{72, 513},
+        '{140, 865}
     };
     gap_percent = 0;
     job_gap_percent = 0;
     foreach (cases[c]) begin
-      int    codes[$][$][2];
-      int    list[$][2];
-      int    first = next_id;
-      int    interval;
-      int    latency;
-      real   budget;
+      int     codes           [$][$] [2];
+      int     list            [$][2];
+      int     first = next_id;
+      int     interval;
+      int     latency;
+      real    budget;
+      bit     miss;
       string  verdict;
       job_rec rec;
       for (int i = 0; i < 5; i++) list.push_back(cases[c]);
@@ -645,11 +655,12 @@ module tb_ratrec;
       rec     = jobs[first];
       latency = rec.done - rec.accepted;
       budget  = real'(rec.e) / 8.0 + 16.0;
-      verdict = (real'(interval) > budget) ? " MISS" : "";
+      miss    = (real'(interval) > budget) || (real'(latency) > budget);
+      verdict = miss ? " MISS" : "";
       $display(
           "tb_ratrec: cycles A=%0d E=%0d N=%0d mode=%0d interval=%0d latency=%0d budget=%0.1f%s",
           rec.a, rec.e, rec.n, bng_dpi_job_mode(rec.handle), interval, latency, budget, verdict);
-      if (real'(interval) > budget) misses++;
+      if (miss) misses++;
     end
     if (misses != 0) fail($sformatf("%0d cases above E/8 + 16", misses));
   endtask
