@@ -19,15 +19,23 @@ module bng_tb_clock #(
     forever #(HalfPeriodPs) clk_o = ~clk_o;
   end
 
-  // Reset is low from time zero, before the first clock edge
-  initial reset_request = 1'b1;
+  logic started;
+
+  // Reset falls 1 ps after time zero, before the first clock edge. The edge
+  // resets every flop at once, so no assertion sees random state at the
+  // first clock edge.
+  initial begin
+    started = 1'b0;
+    reset_request = 1'b1;
+    #1 started = 1'b1;
+  end
 
   always @(posedge clk_o or posedge reset_request) begin
     if (reset_request) released_q <= 1'b0;
     else released_q <= 1'b1;
   end
 
-  assign rst_no = released_q && !reset_request;
+  assign rst_no = !started || (released_q && !reset_request);
 
   // Reset is asserted at once and released on a rising edge. The request is
   // dropped on the falling edge before, to avoid a race with that rising
