@@ -121,8 +121,9 @@ clean:
 include dv/core/core.mk
 include dv/list_sort/list_sort.mk
 include dv/ratrec/ratrec.mk
+include dv/top/top.mk
 
-TESTS += test-core test-list-sort test-ratrec test-ratrec-cycles
+TESTS += test-core test-list-sort test-ratrec test-ratrec-cycles test-top
 
 # Tests that fail today, each listed in the README's known issues. They run in
 # make test and are reported, and fail it only when they give no verdict.

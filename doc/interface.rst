@@ -73,7 +73,9 @@ irq_o              out  1      interrupt, active high, level                   0
 =================  ===  =====  ==============================================  ========
 
 The APB slave completes every transfer without wait states (pready_o high in
-the access phase) when out of reset. The stream slave accepts no beat and the
+the access phase) when out of reset. After rst_ni rises, an APB transfer or a
+stream beat completes at the earliest at the fourth rising edge: two edges
+release the reset synchronizer and one more sets the registered ready. The stream slave accepts no beat and the
 AXI master starts no transfer while reset is applied. Because the block has one
 clock domain, every port is reset together.
 

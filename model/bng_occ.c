@@ -82,7 +82,7 @@ static occ_job_t *job_at(void *handle, int j, const char *where) {
 
 void *bng_occ_new(int build_scan, int fast_leaves) {
   if (build_scan) occ_fail("bng_occ_new", "the scan build is not modelled", build_scan);
-  occ_t *occ = calloc(1, sizeof(occ_t));
+  occ_t *occ = (occ_t *)calloc(1, sizeof(occ_t));
   if (!occ) occ_fail("bng_occ_new", "out of memory", 0);
   occ->fast_leaves = fast_leaves != 0;
   occ->cce_llrs = (int)BNG_RESET_CCE_LLRS;
@@ -212,8 +212,8 @@ int bng_occ_run(void *handle) {
     if (cand_sizes(occ->cands[c])) used |= 1ull << c;
   }
 
-  // Jobs by AL down, then candidate, then size index; equal pairs merge
-  // into the first of them
+  // Jobs by AL down, then candidate, then size index. Equal pairs merge
+  // into the first of them.
   if (!cancelled) {
     uint8_t covered[OCC_CANDS][OCC_SIZES] = {{0}};
     for (int al_log2 = (int)BNG_AL_LOG2_MAX; al_log2 >= 0; al_log2--) {
@@ -243,9 +243,11 @@ int bng_occ_run(void *handle) {
           if (job->e < job->a + (int)BNG_CRC_LEN) job->invalid |= BNG_OCC_SHORT_CODE;
           if (last_cce * occ->cce_llrs > occ->fill_len) job->invalid |= BNG_OCC_SHORT_FILL;
 
+          // A job outside the CORESET is a programming error whatever the
+          // fill, so only jobs inside it raise SHORT_FILL.
           if (job->invalid) {
             invalid |= job->merged;
-            if (job->invalid & BNG_OCC_SHORT_FILL) short_fill = 1;
+            if ((job->invalid & BNG_OCC_SHORT_FILL) && !(job->invalid & BNG_OCC_OUTSIDE)) short_fill = 1;
             continue;
           }
           decode_job(occ, job);

@@ -32,7 +32,7 @@ void bng_occ_set_llr(void *occ, int i, int stream_llr);
 void bng_occ_set_fill_len(void *occ, int llrs);
 
 // Occasion number and the end-record flags the caller knows (CANCELLED,
-// ABANDONED, ABORTED, REUSED); SHORT_FILL is found by the model
+// ABANDONED, ABORTED, REUSED). The model adds SHORT_FILL itself.
 void bng_occ_set_number(void *occ, int occasion);
 void bng_occ_set_flags(void *occ, int flags);
 

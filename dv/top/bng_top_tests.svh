@@ -1,0 +1,1179 @@
+// ============================================================================
+// bng_top_tests.svh : directed and random tests of bng_top
+// ============================================================================
+
+class bng_top_tests;
+
+  localparam int unsigned RingBase = 32'h8000_0000;
+  localparam int RntiUe = 'h4601;
+  localparam int RequiredLatency = 13000;
+
+  bng_top_env   env;
+  bng_firmware  fw;
+  bng_apb_host  apb;
+  bng_rng       rng;
+  int           occasion_timeout;
+
+  function new(bng_top_env env, longint unsigned seed);
+    this.env = env;
+    fw = env.fw;
+    apb = env.apb;
+    rng = new(seed ^ 64'h7465_7374);
+    occasion_timeout = plusarg_int("OCC_TIMEOUT", 400000);
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function bng_occ_cfg cfg_base(int n_cce = 32, int cce_llrs = 108);
+    bng_occ_cfg cfg = new();
+    cfg.cce_llrs = cce_llrs;
+    cfg.n_cce = n_cce;
+    cfg.sizes = '{40, 60, 100, 140};
+    cfg.set_rnti(0, RntiUe);
+    return cfg;
+  endfunction
+
+  function bng_image image_noise(bng_occ_cfg cfg, int amplitude = 20);
+    bng_image image = new(cfg.n_cce * cfg.cce_llrs);
+    image.noise(rng, amplitude);
+    return image;
+  endfunction
+
+  function int fill_len(bng_image image);
+    return image.llr.size() > STORE_LLRS ? STORE_LLRS : image.llr.size();
+  endfunction
+
+  task automatic setup(int ring_size = 64, int watermark = 0);
+    fw.identify();
+    fw.setup_ring(RingBase, ring_size, watermark);
+  endtask
+
+  task automatic fill_go(bng_occ_cfg cfg, bng_image image, int buffer, output bng_expect occ);
+    bng_fill request;
+    env.fill_wait(buffer, image, request);
+    fw.go(cfg, buffer, image, fill_len(image), 1'b0, occ);
+  endtask
+
+  task automatic occasion(bng_occ_cfg cfg, bng_image image, int buffer, output bng_expect occ);
+    fill_go(cfg, image, buffer, occ);
+    fw.wait_closed(occasion_timeout);
+  endtask
+
+  task automatic expect_detections(bng_expect occ, int count);
+    if (occ.predicted_detections() != count)
+      bng_log::error($sformatf("%s: the model predicts %0d detections, the test was built for %0d",
+                               occ.name(), occ.predicted_detections(), count));
+  endtask
+
+  // Waits until the running occasion has reported at least one decode
+  task automatic wait_decodes(int count, int timeout);
+    int unsigned value;
+    longint unsigned limit = env.pvif.cycle + longint'(timeout);
+    forever begin
+      apb.read(BNG_REG_CNT_DECODES, value);
+      if (value >= count) return;
+      if (env.pvif.cycle > limit) begin
+        bng_log::error($sformatf("%0d decodes not reached after %0d cycles", count, timeout));
+        return;
+      end
+      env.cycles(50);
+    end
+  endtask
+
+  // STATUS is read back to back until the fill has started, so a fill that
+  // starts on an owned buffer is seen as FILLING with OWNED.
+  task automatic poll_status(bng_fill request);
+    int unsigned value;
+    longint unsigned limit = env.pvif.cycle + longint'(occasion_timeout);
+    while (!request.started && env.pvif.cycle < limit) fw.status(value);
+    repeat (4) fw.status(value);
+  endtask
+
+  task automatic expect_skips(bng_expect occ);
+    longint unsigned skipped = {16'd0, occ.end_seen[BNG_END_W_SKIPPED_HI][15:0],
+                                occ.end_seen[BNG_END_W_SKIPPED_LO]};
+    if (!occ.ended) return;
+    if (skipped == 0)
+      bng_log::error($sformatf("%s: nothing was skipped, so the abandonment was not exercised",
+                               occ.name()));
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task automatic run(string name);
+    case (name)
+      "single":          t_single();
+      "multi":           t_multi();
+      "none":            t_none();
+      "rnti_slots":      t_rnti_slots();
+      "dup_rnti":        t_dup_rnti();
+      "merge_share":     t_merge_share();
+      "invalid":         t_invalid();
+      "saturated":       t_saturated();
+      "payload_sizes":   t_payload_sizes();
+      "big_e":           t_big_e();
+      "rm_boundary":     t_rm_boundary();
+      "random":          t_random();
+      "stale_fill":      t_stale_fill();
+      "abandon_idle":    t_abandon_idle();
+      "all_invalid":     t_all_invalid();
+      "abort_first":     t_abort_first();
+      "rego_fill":       t_rego_fill();
+      "new_mid_search":  t_new_mid_search();
+      "go_go_go":        t_go_go_go();
+      "small_ring":      t_small_ring();
+      "ring_full":       t_ring_full();
+      "axi_error":       t_axi_error();
+      "reset_fill":      t_reset_fill();
+      "reset_halt":      t_reset_halt(1'b0);
+      "reset_decode":    t_reset_halt(1'b1);
+      "reset_first":     t_reset_first();
+      "short_fill":      t_short_fill();
+      "fill_stall":      t_fill_stall();
+      "reuse_rr_fill":   t_reuse_rr_fill();
+      "go_full":         t_go_full();
+      "cut_fill":        t_cut_fill();
+      "overflow":        t_overflow();
+      "no_marker":       t_no_marker();
+      "registers":       t_registers();
+      "latency":         t_latency();
+      "latency_al16":    t_latency_al16();
+      "latency_late":    t_latency_late();
+      default:           $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Occasions
+  // ==========================================================================
+
+  task automatic t_single();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    setup();
+    cfg.set_cand(0, 0, 3, 'b0001);
+    cfg.set_cand(1, 8, 2, 'b0010);
+    cfg.set_cand(2, 12, 1, 'b0001);
+    cfg.set_cand(3, 14, 0, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 11);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 1);
+    fw.check_counters();
+  endtask
+
+  task automatic t_multi();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg, 30);
+    bng_expect occ;
+    setup();
+    cfg.set_rnti(1, 'h1234);
+    cfg.set_rnti(2, 'hFFFE);
+    cfg.set_cand(0, 0, 3, 'b0011);
+    cfg.set_cand(1, 8, 3, 'b0100);
+    cfg.set_cand(2, 16, 2, 'b0001);
+    cfg.set_cand(3, 20, 2, 'b0010);
+    cfg.set_cand(4, 24, 1, 'b0001);
+    cfg.set_cand(5, 26, 1, 'b1000);
+    cfg.set_cand(6, 28, 0, 'b0001);
+    cfg.set_cand(7, 29, 0, 'b0001);
+    cfg.set_cand(8, 30, 1, 'b0011);
+    image.place_cand(cfg, 0, 1, RntiUe, 21);
+    image.place_cand(cfg, 1, 2, 'h1234, 22, 3.0, 0);
+    image.place_cand(cfg, 2, 0, 'hFFFE, 23);
+    image.place_cand(cfg, 3, 1, RntiUe, 24, 2.0, 0);
+    image.place_cand(cfg, 6, 0, 'h1234, 25);
+    occasion(cfg, image, 1, occ);
+    fw.check_counters();
+  endtask
+
+  task automatic t_none();
+    bng_occ_cfg cfg = cfg_base(24);
+    bng_image image = image_noise(cfg, 40);
+    bng_expect occ;
+    setup();
+    for (int i = 0; i < 12; i++) cfg.set_cand(i, 2 * i, i % 3, 1 << (i % 4));
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 0);
+    fw.check_counters();
+  endtask
+
+  task automatic t_rnti_slots();
+    int values[NUM_RNTI] = '{'h0001, 'h4601, 'hBEEF, 'hFFFF};
+    bng_occ_cfg cfg = cfg_base(24);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    setup();
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      cfg.set_rnti(r, values[r]);
+      cfg.set_cand(r, 4 * r, 2, 'b0001);
+      image.place_cand(cfg, r, 0, values[r], 30 + r);
+    end
+    cfg.set_cand(4, 16, 2, 'b0001);
+    image.place_cand(cfg, 4, 0, 'h7777, 35);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, NUM_RNTI);
+
+    // Same stream with slot 2 invalid
+    cfg.set_rnti(2, values[2], 1'b0);
+    occasion(cfg, image, 1, occ);
+    expect_detections(occ, NUM_RNTI - 1);
+
+    // No valid RNTI at all
+    for (int r = 0; r < NUM_RNTI; r++) cfg.set_rnti(r, values[r], 1'b0);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 0);
+    fw.check_counters();
+  endtask
+
+  task automatic t_dup_rnti();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    setup();
+    cfg.set_rnti(0, 'h2222, 1'b0);
+    cfg.set_rnti(1, 'h1111);
+    cfg.set_rnti(2, 'h2222);
+    cfg.set_rnti(3, 'h2222);
+    cfg.set_cand(0, 0, 3, 'b0010);
+    cfg.set_cand(1, 8, 3, 'b0010);
+    image.place_cand(cfg, 0, 1, 'h2222, 41);
+    image.place_cand(cfg, 1, 1, 'h1111, 42);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 2);
+  endtask
+
+  task automatic t_merge_share();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    setup();
+
+    // Merged at AL 2
+    cfg.set_cand(3, 4, 1, 'b0001);
+    cfg.set_cand(7, 4, 1, 'b0001);
+    cfg.set_cand(9, 4, 1, 'b0011);
+    cfg.set_cand(40, 4, 1, 'b0001);
+    cfg.set_cand(47, 4, 1, 'b0100);
+    image.place_cand(cfg, 3, 0, RntiUe, 51);
+
+    // Shared CCEs at AL 4, 8 and 2
+    cfg.set_cand(10, 8, 2, 'b0010);
+    cfg.set_cand(11, 8, 3, 'b0010);
+    cfg.set_cand(12, 8, 1, 'b0010);
+    cfg.set_cand(13, 10, 1, 'b0010);
+    image.place_cand(cfg, 10, 1, RntiUe, 52);
+
+    // Equal CCE and AL, different size masks
+    cfg.set_cand(20, 20, 2, 'b1000);
+    cfg.set_cand(21, 20, 2, 'b0100);
+    image.place_cand(cfg, 20, 3, RntiUe, 53);
+    occasion(cfg, image, 0, occ);
+    fw.check_counters();
+  endtask
+
+  task automatic t_invalid();
+    bng_occ_cfg cfg = cfg_base(20);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    setup();
+    cfg.set_cand(0, 16, 3, 'b0001);  // past N_CCE
+    cfg.set_cand(1, 19, 1, 'b0001);  // last CCE past N_CCE
+    cfg.set_cand(2, 0, 0, 'b1000);  // E = 108 < 164
+    cfg.set_cand(3, 1, 0, 'b1001);  // one size valid, one too long
+    cfg.set_cand(4, 4, 2, 'b0001);
+    cfg.set_cand(5, 200, 4, 'b0000);  // unused
+    cfg.set_cand(6, 12, 2, 'b0001);
+    image.place_cand(cfg, 4, 0, RntiUe, 61);
+    image.place_cand(cfg, 3, 0, RntiUe, 62);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 2);
+  endtask
+
+  task automatic t_saturated();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = new(cfg.n_cce * cfg.cce_llrs);
+    bng_expect occ;
+    setup();
+    foreach (image.llr[i]) image.llr[i] = rng.chance(50) ? 8'sd127 : -8'sd128;
+    cfg.set_cand(0, 0, 3, 'b0001);
+    cfg.set_cand(1, 8, 2, 'b1000);
+    cfg.set_cand(2, 12, 2, 'b0001);
+    cfg.set_cand(3, 16, 4, 'b0010);
+    image.place_cand(cfg, 0, 0, RntiUe, 71, 0.0, JobSaturated);
+    image.place_cand(cfg, 1, 3, RntiUe, 72, 0.0, JobSaturated);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 2);
+  endtask
+
+  task automatic t_payload_sizes();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    setup();
+    cfg.sizes = '{A_MIN, A_MAX, A_MIN + 1, A_MAX - 1};
+    cfg.set_cand(0, 0, 0, 'b0001);  // A = 12, E = 108
+    cfg.set_cand(1, 2, 1, 'b0010);  // A = 140, E = 216
+    cfg.set_cand(2, 4, 4, 'b0010);  // A = 140, E = 1728
+    cfg.set_cand(3, 20, 3, 'b0001);  // A = 12, E = 864
+    cfg.set_cand(4, 28, 2, 'b0100);
+    image.place_cand(cfg, 0, 0, RntiUe, 81);
+    image.place_cand(cfg, 1, 1, RntiUe, 82);
+    image.place_cand(cfg, 2, 1, RntiUe, 83, 1.0, 0);
+    image.place_cand(cfg, 3, 0, RntiUe, 84, -2.0, 0);
+    image.place_cand(cfg, 4, 2, RntiUe, 85);
+    occasion(cfg, image, 0, occ);
+    fw.check_counters();
+  endtask
+
+  // E above 2N: A = 12 and 40 at AL 16, 1,728 and 2,048 LLRs, N = 512
+  task automatic t_big_e();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image;
+    bng_expect occ;
+    setup();
+    cfg.sizes = '{12, 40, 100, 140};
+    cfg.set_cand(0, 0, 4, 'b0001);
+    cfg.set_cand(1, 16, 4, 'b0010);
+    image = image_noise(cfg);
+    image.place_cand(cfg, 0, 0, RntiUe, 91, -4.0, 0);
+    image.place_cand(cfg, 1, 1, RntiUe, 92, -2.0, 0);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 2);
+
+    cfg = cfg_base(32, 128);
+    cfg.sizes = '{12, 40, 100, 140};
+    cfg.set_cand(0, 0, 4, 'b0011);
+    cfg.set_cand(1, 16, 4, 'b0100);
+    image = image_noise(cfg);
+    image.place_cand(cfg, 0, 1, RntiUe, 93, -3.0, 0);
+    image.place_cand(cfg, 1, 2, RntiUe, 94, -1.0, 0);
+    occasion(cfg, image, 1, occ);
+  endtask
+
+  // Puncturing needs 16K <= 7E: at E = 216, A = 70 punctures and A = 71
+  // shortens, and at E = 108, A = 23 and A = 24.
+  task automatic t_rm_boundary();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    int modes[NUM_SIZES] = '{ModePuncturing, ModeShortening, ModePuncturing, ModeShortening};
+    setup();
+    cfg.sizes = '{70, 71, 23, 24};
+    cfg.set_cand(0, 0, 1, 'b0001);
+    cfg.set_cand(1, 2, 1, 'b0010);
+    cfg.set_cand(2, 4, 0, 'b0100);
+    cfg.set_cand(3, 5, 0, 'b1000);
+    for (int i = 0; i < 4; i++) begin
+      chandle job = bng_dpi_job_empty(cfg.sizes[i], cfg.e(i));
+      if (bng_dpi_job_mode(job) != modes[i])
+        $fatal(1, "A = %0d at E = %0d is not the intended rate-matching mode", cfg.sizes[i], cfg.e(i));
+      bng_dpi_job_free(job);
+      image.place_cand(cfg, i, i, RntiUe, 100 + i);
+    end
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 4);
+  endtask
+
+  task automatic t_random();
+    setup();
+    for (int round = 0; round < 4; round++) begin
+      bng_occ_cfg cfg = cfg_base(rng.range(16, 40), 16 + 4 * rng.range(0, 28));
+      bng_image image;
+      bng_expect occ;
+      int count = rng.range(4, 16);
+      for (int r = 1; r < NUM_RNTI; r++) cfg.set_rnti(r, rng.range(1, 'hFFFF), rng.chance(50));
+      for (int s = 0; s < NUM_SIZES; s++) cfg.sizes[s] = rng.range(A_MIN, A_MAX);
+      for (int i = 0; i < count; i++) begin
+        int al_log2 = rng.range(0, 4);
+        int last = cfg.n_cce - (1 << al_log2);
+        int first = (last >= 0 && rng.chance(85)) ? rng.range(0, last) : rng.range(0, cfg.n_cce - 1);
+        cfg.set_cand(rng.range(0, NUM_CAND - 1), first, al_log2, rng.range(1, 15));
+      end
+      image = image_noise(cfg, rng.range(4, 60));
+      for (int i = 0; i < NUM_CAND; i++) begin
+        int s = rng.range(0, NUM_SIZES - 1);
+        if (cfg.size_mask(i) == 0 || !rng.chance(40)) continue;
+        if (cfg.first_cce(i) + (1 << cfg.al_log2(i)) > cfg.n_cce) continue;
+        void'(image.place(cfg.first_cce(i) * cfg.cce_llrs, cfg.sizes[s], cfg.e(i),
+                          rng.chance(70) ? RntiUe : rng.range(0, 'hFFFF), rng.range(1, 1 << 20),
+                          rng.uniform(-1.0, 6.0), rng.chance(30) ? JobNoiseless : 0));
+      end
+      occasion(cfg, image, round % 2, occ);
+    end
+    fw.check_counters();
+  endtask
+
+  // ==========================================================================
+  // Buffer ownership and abandonment
+  // ==========================================================================
+
+  // A GO written before its fill must search the new fill, never the
+  // consumed one, and a reuse GO searches the old fill again.
+  task automatic t_stale_fill();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image first = image_noise(cfg);
+    bng_image second = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    int unsigned value;
+    setup();
+    cfg.set_cand(0, 0, 3, 'b0001);
+    cfg.set_cand(1, 8, 3, 'b0001);
+    first.place_cand(cfg, 0, 0, RntiUe, 111);
+    second.place_cand(cfg, 1, 0, RntiUe, 112);
+
+    occasion(cfg, first, 1, occ);
+    expect_detections(occ, 1);
+
+    fw.go(cfg, 1, second, fill_len(second), 1'b0, occ);
+    env.cycles(200);
+    fw.status(value);
+    if ((value & BNG_STATUS_PENDING) == 0 || (value & BNG_STATUS_VALID1) != 0)
+      bng_log::error($sformatf("GO before the fill: STATUS %08h, expected PENDING and buffer 1 not valid",
+                               value));
+    if (fw.expected.size() != 1 || fw.closed.size() != 1)
+      bng_log::error("the GO before the fill closed an occasion on the consumed buffer");
+    env.fill_wait(1, second, request);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+
+    fw.go(cfg, 1, second, fill_len(second), 1'b1, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  task automatic t_abandon_idle();
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image first = image_noise(cfg);
+    bng_image second = image_noise(cfg);
+    bng_image third = image_noise(cfg);
+    bng_expect old_occ;
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    for (int i = 0; i < 8; i++) begin
+      cfg.set_cand(i, 16 * i, 4, 'b0001);
+      first.place_cand(cfg, i, 0, RntiUe, 120 + i);
+    end
+    second.place_cand(cfg, 1, 0, RntiUe, 130);
+    third.place_cand(cfg, 0, 0, RntiUe, 131);
+
+    env.fill_wait(1, second, request);
+    fill_go(cfg, first, 0, old_occ);
+    old_occ.exact = 1'b0;
+
+    // A decode has finished and its successor has been loaded, so every
+    // channel buffer holds a job, the others wait for a credit, and rate
+    // recovery is idle
+    wait_decodes(1, occasion_timeout);
+    env.cycles(300);
+    fw.go(cfg, 1, second, fill_len(second), 1'b0, occ);
+    request = env.fill(0, third);
+    env.wait_fill(request, 20000, "fill after an abandonment with rate recovery idle");
+    fw.wait_closed(occasion_timeout);
+    fw.go(cfg, 0, third, fill_len(third), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_skips(old_occ);
+    expect_detections(occ, 1);
+  endtask
+
+  task automatic t_all_invalid();
+    bng_occ_cfg cfg = cfg_base(8);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    cfg.set_cand(0, 6, 2, 'b0001);
+    cfg.set_cand(1, 0, 0, 'b1000);
+    cfg.set_cand(2, 7, 1, 'b0011);
+    occasion(cfg, image, 0, occ);
+    if (occ.predicted_decodes() != 0) $fatal(1, "all_invalid has a valid job");
+
+    cfg.set_cand(0, 0, 2, 'b0001);
+    next.place_cand(cfg, 0, 0, RntiUe, 131);
+    request = env.fill(0, next);
+    env.wait_fill(request, 20000, "fill after an all-invalid occasion");
+    fw.go(cfg, 0, next, fill_len(next), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+  endtask
+
+  // ABORT of an occasion that has started but issued nothing, because the
+  // decodes of the occasion it abandoned are still running
+  task automatic t_abort_first();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_image last = image_noise(cfg);
+    bng_expect old_occ;
+    bng_expect occ;
+    bng_fill request;
+    longint unsigned skipped;
+    int unsigned counts;
+    setup();
+    for (int i = 0; i < 8; i++) cfg.set_cand(i, 4 * i, 2, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 141);
+    next.place_cand(cfg, 1, 0, RntiUe, 142);
+    last.place_cand(cfg, 2, 0, RntiUe, 143);
+
+    fill_go(cfg, image, 0, old_occ);
+    old_occ.exact = 1'b0;
+    env.fill_wait(1, next, request);
+    wait_decodes(1, occasion_timeout);
+    cfg.write_to(apb);
+    fw.go_only(cfg, 1, next, fill_len(next), 1'b0, occ);
+    occ.exact = 1'b0;
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
+    fw.wait_closed(occasion_timeout);
+    counts = occ.end_seen[BNG_END_W_COUNTS];
+    skipped = {16'd0, occ.end_seen[BNG_END_W_SKIPPED_HI][15:0], occ.end_seen[BNG_END_W_SKIPPED_LO]};
+    if ((counts & BNG_END_DECODES_MASK) != 0 || skipped != occ.used ||
+        (counts & (BNG_END_ABORTED << BNG_END_FLAGS_SHIFT)) == 0)
+      bng_log::error($sformatf("%s: ABORT before the first job left %08h, skipped %012h of %012h",
+                               occ.name(), counts, skipped, occ.used));
+
+    request = env.fill(1, last);
+    env.wait_fill(request, 20000, "fill after ABORT before the first job");
+
+    // ABORT cancels a GO waiting for its fill
+    fw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
+    occ.cancel();
+    fw.wait_closed(occasion_timeout);
+
+    fw.go(cfg, 1, last, fill_len(last), 1'b1, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  // A reuse GO of the running buffer, then a fill into it. The fill must
+  // wait until the new occasion has read the buffer.
+  task automatic t_rego_fill();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_expect old_occ;
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    for (int i = 0; i < 16; i++) cfg.set_cand(i, 2 * i, 1, 'b0011);
+    image.place_cand(cfg, 0, 0, RntiUe, 151);
+    image.place_cand(cfg, 15, 1, RntiUe, 152);
+    next.place_cand(cfg, 7, 0, RntiUe, 153);
+
+    fill_go(cfg, image, 0, old_occ);
+    old_occ.exact = 1'b0;
+    wait_decodes(2, occasion_timeout);
+    fw.go(cfg, 0, image, fill_len(image), 1'b1, occ);
+    request = env.fill(0, next);
+    poll_status(request);
+    fw.wait_closed(occasion_timeout);
+    env.wait_fill(request, 20000, "fill after the reuse occasion");
+    fw.go(cfg, 0, next, fill_len(next), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  task automatic t_new_mid_search();
+    bng_occ_cfg cfg = cfg_base(40);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_expect old_occ;
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    for (int i = 0; i < 20; i++) cfg.set_cand(i, 2 * i, 1, 'b0011);
+    image.place_cand(cfg, 0, 0, RntiUe, 161);
+    image.place_cand(cfg, 19, 1, RntiUe, 162);
+    next.place_cand(cfg, 10, 1, RntiUe, 163);
+
+    fill_go(cfg, image, 0, old_occ);
+    old_occ.exact = 1'b0;
+    env.fill_wait(1, next, request);
+    wait_decodes(3, occasion_timeout);
+    fw.go(cfg, 1, next, fill_len(next), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_skips(old_occ);
+    expect_detections(occ, 1);
+  endtask
+
+  // Three GOs with decodes in flight, whose end records must come in GO order
+  task automatic t_go_go_go();
+    bng_occ_cfg cfg = cfg_base(40);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_expect first;
+    bng_expect second;
+    bng_expect third;
+    bng_fill request;
+    setup();
+    for (int i = 0; i < 20; i++) cfg.set_cand(i, 2 * i, 1, 'b0011);
+    for (int i = 0; i < 20; i += 3) image.place_cand(cfg, i, 0, RntiUe, 170 + i);
+    next.place_cand(cfg, 4, 1, RntiUe, 191);
+
+    fill_go(cfg, image, 0, first);
+    first.exact = 1'b0;
+    wait_decodes(2, occasion_timeout);
+    fw.go(cfg, 1, next, fill_len(next), 1'b0, second);
+    fw.go(cfg, 1, next, fill_len(next), 1'b0, third);
+    second.cancel();
+    env.fill_wait(1, next, request);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(third, 1);
+  endtask
+
+  // ==========================================================================
+  // Ring
+  // ==========================================================================
+
+  task automatic many_detections(int count, output bng_occ_cfg cfg, output bng_image image);
+    cfg = cfg_base(count * 2 + 2);
+    image = image_noise(cfg);
+    for (int i = 0; i < count; i++) begin
+      cfg.set_cand(i, 2 * i, 1, 'b0001);
+      image.place_cand(cfg, i, 0, RntiUe, 200 + i);
+    end
+  endtask
+
+  task automatic t_small_ring();
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_expect occ;
+    fw.identify();
+    fw.setup_ring(RingBase + 'h1000, 4, 2, BNG_IRQ_OCC_DONE | BNG_IRQ_WATERMARK | BNG_IRQ_ERROR);
+    fw.drain_limit = 1;
+    many_detections(10, cfg, image);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 10);
+    if (fw.watermark_irqs == 0) bng_log::error("the watermark interrupt never fired");
+    many_detections(7, cfg, image);
+    occasion(cfg, image, 1, occ);
+    fw.check_counters();
+  endtask
+
+  task automatic t_ring_full();
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_expect occ;
+    int unsigned value;
+    int unsigned wr;
+    setup(3, 2);
+    many_detections(8, cfg, image);
+    fw.serve = 1'b0;
+    fill_go(cfg, image, 0, occ);
+    fw.wait_status(BNG_STATUS_RING_FULL, BNG_STATUS_RING_FULL, occasion_timeout, "ring full");
+    apb.read(BNG_REG_RING_WR, wr);
+    env.cycles(3000);
+    apb.expect_read(BNG_REG_RING_WR, wr);
+    fw.status(value);
+    if ((value & BNG_STATUS_RING_FULL) == 0) bng_log::error("RING_FULL dropped while nothing was read");
+    fw.serve = 1'b1;
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 8);
+    fw.check_counters();
+  endtask
+
+  task automatic t_axi_error();
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_expect occ;
+    setup();
+    env.memory.inject[1] = 2'b10;
+    env.memory.inject[3] = 2'b11;
+    many_detections(5, cfg, image);
+    occasion(cfg, image, 0, occ);
+    if (fw.error_irqs == 0) bng_log::error("no ERROR interrupt after SLVERR and DECERR");
+    if (env.memory.errors_sent != 2) bng_log::error("error responses not sent as planned");
+    fw.check_counters();
+  endtask
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  // With the source still sending, beats dropped after reset change
+  // IRQ_STATUS, CNT_DROPPED and FILLING, so those are left out.
+  task automatic check_reset_values(bit stream_active = 1'b0);
+    apb.expect_read(BNG_REG_ID, BNG_ID_VALUE);
+    apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS,
+                    stream_active ? ~(BNG_STATUS_FILLING0 | BNG_STATUS_FILLING1) : '1);
+    apb.expect_read(BNG_REG_CTRL, 0);
+    if (!stream_active) apb.expect_read(BNG_REG_IRQ_STATUS, 0);
+    apb.expect_read(BNG_REG_IRQ_ENABLE, 0);
+    apb.expect_read(BNG_REG_OCCASION, 0);
+    apb.expect_read(BNG_REG_CCE_LLRS, BNG_RESET_CCE_LLRS);
+    apb.expect_read(BNG_REG_N_CCE, 0);
+    apb.expect_read(BNG_REG_FILL_LEN0, 0);
+    apb.expect_read(BNG_REG_FILL_LEN1, 0);
+    apb.expect_read(BNG_REG_SIZE0, BNG_RESET_SIZE);
+    apb.expect_read(BNG_REG_RNTI0, 0);
+    apb.expect_read(BNG_REG_RING_BASE, 0);
+    apb.expect_read(BNG_REG_RING_SIZE, 0);
+    apb.expect_read(BNG_REG_RING_WR, 0);
+    apb.expect_read(BNG_REG_RING_RD, 0);
+    apb.expect_read(BNG_REG_CNT_DECODES, 0);
+    if (!stream_active) apb.expect_read(BNG_REG_CNT_DROPPED, 0);
+    apb.expect_read(BNG_REG_CAND0 + 4 * 47, 0);
+  endtask
+
+  task automatic t_reset_fill();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    int accepted_before;
+    setup();
+    cfg.set_cand(0, 0, 3, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 211);
+
+    request = env.fill(0, image);
+    request.gap_percent = 10;
+    while (request.beats_accepted < 100) env.cycles(1);
+    env.reset();
+    accepted_before = request.beats_accepted;
+    env.wait_reset_done();
+    check_reset_values(1'b1);
+    apb.write(BNG_REG_IRQ_ENABLE, BNG_IRQ_DROPPED);
+    env.wait_fill(request, 40000, "source after reset");
+    env.cycles(20);
+    apb.expect_read(BNG_REG_CNT_DROPPED, request.beats_accepted - accepted_before);
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_VALID0 | BNG_STATUS_FILLING0 | BNG_STATUS_FILL_DONE0);
+    apb.expect_read(BNG_REG_FILL_LEN0, 0);
+    if (fw.dropped_irqs == 0) bng_log::error("no DROPPED interrupt for the beats after reset");
+
+    setup();
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 1);
+  endtask
+
+  // Reset after HALT and AXI_IDLE, with records waiting (in_decode 0) or
+  // with the first decodes running (in_decode 1)
+  task automatic t_reset_halt(bit in_decode);
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_expect occ;
+    setup(4, 2);
+    many_detections(12, cfg, image);
+    fill_go(cfg, image, 0, occ);
+    if (in_decode) begin
+      env.cycles(400);
+    end else begin
+      fw.serve = 1'b0;
+      fw.wait_status(BNG_STATUS_RING_FULL, BNG_STATUS_RING_FULL, occasion_timeout, "ring full");
+      fw.serve = 1'b1;
+      env.cycles(env.rng.range(0, 40));
+    end
+    apb.write(BNG_REG_CTRL, BNG_CTRL_HALT);
+    fw.wait_status(BNG_STATUS_HALTED, BNG_STATUS_HALTED, 2000, "HALT");
+    fw.serve = 1'b0;
+    env.reset();
+    env.wait_reset_done();
+    fw.serve = 1'b1;
+    check_reset_values();
+
+    setup();
+    many_detections(4, cfg, image);
+    occasion(cfg, image, 1, occ);
+    expect_detections(occ, 4);
+  endtask
+
+  // An access on every interface in the first cycle after reset
+  task automatic t_reset_first();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    int unsigned value;
+    cfg.set_cand(0, 4, 2, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 221);
+
+    env.reset();
+    request = env.fill(0, image);
+    request.gap_percent = 0;
+    fork
+      apb.read(BNG_REG_ID, value);
+    join_none
+    env.wait_reset_done();
+    env.wait_fill(request, 20000, "fill from the first cycle after reset");
+    apb.expect_read(BNG_REG_FILL_LEN0, fill_len(image));
+    if (value != BNG_ID_VALUE) bng_log::error($sformatf("ID read across the reset: %08h", value));
+
+    setup();
+    fw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  // ==========================================================================
+  // Second review
+  // ==========================================================================
+
+  // A candidate past a short fill is invalid with SHORT_FILL, and the old
+  // detection at that place must not come back.
+  task automatic t_short_fill();
+    bng_occ_cfg cfg = cfg_base(32);
+    bng_image image = image_noise(cfg);
+    bng_image short_image = new(10 * cfg.cce_llrs + 5);
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    cfg.set_cand(0, 20, 2, 'b0001);
+    cfg.set_cand(1, 0, 2, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 231);
+    image.place_cand(cfg, 1, 0, RntiUe, 232);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 2);
+
+    short_image.noise(rng, 20);
+    short_image.place_cand(cfg, 1, 0, RntiUe, 233);
+    env.fill_wait(0, short_image, request);
+    apb.expect_read(BNG_REG_FILL_LEN0, short_image.llr.size());
+    fw.go(cfg, 0, short_image, short_image.llr.size(), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+    if ((occ.end_words[BNG_END_W_COUNTS] & (BNG_END_SHORT_FILL << BNG_END_FLAGS_SHIFT)) == 0)
+      $fatal(1, "short_fill: the model does not flag the short fill");
+  endtask
+
+  // A fill for a valid, unsearched buffer waits for DISCARD or for the GO
+  // that consumes the buffer.
+  task automatic t_fill_stall();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image first = image_noise(cfg);
+    bng_image second = image_noise(cfg);
+    bng_image third = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    bng_fill waiting;
+    int unsigned value;
+    setup();
+    cfg.set_cand(0, 0, 3, 'b0001);
+    cfg.set_cand(1, 8, 3, 'b0001);
+    first.place_cand(cfg, 0, 0, RntiUe, 241);
+    second.place_cand(cfg, 1, 0, RntiUe, 242);
+    third.place_cand(cfg, 0, 0, RntiUe, 243);
+
+    env.fill_wait(1, first, request);
+    waiting = env.fill(1, second);
+    env.cycles(3000);
+    if (waiting.started) bng_log::error("a fill started on a valid buffer that was never searched");
+    fw.status(value);
+    if ((value & BNG_STATUS_VALID1) == 0 || (value & BNG_STATUS_FILLING1) != 0)
+      bng_log::error($sformatf("STATUS %08h with a fill waiting on valid buffer 1", value));
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+    env.wait_fill(waiting, 20000, "fill after DISCARD1");
+    fw.go(cfg, 1, second, fill_len(second), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+
+    env.fill_wait(1, first, request);
+    waiting = env.fill(1, third);
+    env.cycles(2000);
+    if (waiting.started) bng_log::error("a fill started on a valid buffer that was never searched");
+    fw.go(cfg, 1, first, fill_len(first), 1'b0, occ);
+    env.wait_fill(waiting, occasion_timeout, "fill after the GO consumed the buffer");
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+    fw.go(cfg, 1, third, fill_len(third), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  // A reuse GO while an abandoned job of the same buffer is in rate
+  // recovery, with a fill waiting for that buffer
+  task automatic t_reuse_rr_fill();
+    bng_occ_cfg cfg = cfg_base(64, 128);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_expect old_occ;
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    cfg.sizes = '{40, 60, 100, 140};
+    for (int i = 0; i < 4; i++) cfg.set_cand(i, 16 * i, 4, 'b0001);
+    for (int i = 0; i < 4; i++) image.place_cand(cfg, i, 0, RntiUe, 251 + i, 0.0, 0);
+    next.place_cand(cfg, 2, 0, RntiUe, 261);
+
+    env.fill_wait(0, image, request);
+    cfg.write_to(apb);
+    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, old_occ);
+    old_occ.exact = 1'b0;
+    request = env.fill(0, next);
+    fw.go_only(cfg, 0, image, fill_len(image), 1'b1, occ);
+    poll_status(request);
+    fw.wait_closed(occasion_timeout);
+    env.wait_fill(request, occasion_timeout, "fill after the reuse occasion");
+    fw.go(cfg, 0, next, fill_len(next), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  // Four cancelled end records wait behind a stalled occasion, and the next
+  // GO is refused
+  task automatic t_go_full();
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_image next;
+    bng_expect blocked;
+    bng_expect pending[$];
+    bng_expect occ;
+    bng_fill request;
+    int unsigned value;
+    setup(2, 1);
+    many_detections(6, cfg, image);
+    next = image_noise(cfg);
+    next.place_cand(cfg, 3, 0, RntiUe, 271);
+
+    fw.serve = 1'b0;
+    fill_go(cfg, image, 0, blocked);
+    blocked.exact = 1'b0;
+    fw.wait_status(BNG_STATUS_RING_FULL, BNG_STATUS_RING_FULL, occasion_timeout, "ring full");
+    for (int k = 0; k < 1 + END_QUEUE_DEPTH; k++) begin
+      fw.status(value);
+      if ((value & BNG_STATUS_GO_FULL) != 0)
+        bng_log::error($sformatf("GO_FULL with %0d cancelled end records waiting", k == 0 ? 0 : k - 1));
+      fw.go_only(cfg, 1, next, fill_len(next), 1'b0, occ);
+      if (pending.size() > 0) pending[$].cancel();
+      pending.push_back(occ);
+    end
+    fw.status(value);
+    if ((value & BNG_STATUS_GO_FULL) == 0) bng_log::error($sformatf("GO_FULL clear, STATUS %08h", value));
+    apb.write(BNG_REG_GO, 1, 1'b1);
+    apb.expect_read(BNG_REG_OCCASION, fw.occasion);
+
+    fw.serve = 1'b1;
+    env.fill_wait(1, next, request);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(pending[$], 1);
+  endtask
+
+  // A first beat inside an unfinished fill restarts at LLR 0
+  task automatic t_cut_fill();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_image other = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    cfg.set_cand(0, 0, 3, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 281);
+    other.place_cand(cfg, 0, 0, RntiUe, 282);
+
+    request = env.fill(0, other, FILL_CUT, 60);
+    env.fill_wait(1, image, request);
+    apb.expect_read(BNG_REG_CNT_ABANDONED, 1);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1,
+                    BNG_STATUS_VALID0 | BNG_STATUS_FILLING0 | BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1);
+    apb.expect_read(BNG_REG_FILL_LEN0, 0);
+    fw.go(cfg, 1, image, fill_len(image), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+
+    request = env.fill(0, image, FILL_CUT, 30);
+    env.fill_wait(0, other, request);
+    apb.expect_read(BNG_REG_CNT_ABANDONED, 2);
+    fw.go(cfg, 0, other, fill_len(other), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 1);
+  endtask
+
+  task automatic t_overflow();
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = new(STORE_LLRS + 77);
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    image.noise(rng, 20);
+    cfg.set_cand(0, 120, 3, 'b0001);
+    cfg.set_cand(1, 0, 2, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 291);
+    image.place_cand(cfg, 1, 0, RntiUe, 292);
+    env.fill_wait(0, image, request);
+    apb.expect_read(BNG_REG_FILL_LEN0, STORE_LLRS);
+    fw.go(cfg, 0, image, STORE_LLRS, 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    if (fw.overflow_irqs == 0) bng_log::error("no OVERFLOW interrupt");
+    expect_detections(occ, 2);
+  endtask
+
+  task automatic t_no_marker();
+    bng_occ_cfg cfg = cfg_base(8);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    bng_fill request;
+    setup();
+    request = env.fill(1, image, FILL_NO_MARKER);
+    env.wait_fill(request, 20000, "unmarked beats");
+    env.cycles(10);
+    apb.expect_read(BNG_REG_CNT_DROPPED, request.beats());
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_VALID1 | BNG_STATUS_FILLING1 | BNG_STATUS_FILL_DONE1);
+    if (fw.dropped_irqs == 0) bng_log::error("no DROPPED interrupt");
+    cfg.set_cand(0, 0, 2, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 301);
+    occasion(cfg, image, 1, occ);
+    expect_detections(occ, 1);
+  endtask
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  // Every refused access keeps the register, and the RING_BASE write is
+  // refused while HALT keeps records in the result path
+  task automatic t_registers();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    int unsigned value;
+    setup(8, 0);
+
+    // Unmapped and read-only
+    apb.write('h0F0, 1, 1'b1);
+    apb.read('h0F0, value, 1'b1);
+    apb.write('h1C0, 1, 1'b1);
+    apb.write(BNG_REG_ID, 0, 1'b1);
+    apb.write(BNG_REG_STATUS, 0, 1'b1);
+    apb.write(BNG_REG_OCCASION, 5, 1'b1);
+    apb.write(BNG_REG_FILL_LEN0, 5, 1'b1);
+    apb.write(BNG_REG_RING_WR, 5, 1'b1);
+    apb.expect_read(BNG_REG_ID, BNG_ID_VALUE);
+    apb.expect_read(BNG_REG_OCCASION, 0);
+    apb.expect_read(BNG_REG_GO, 0);
+
+    // Out-of-range values
+    apb.write(BNG_REG_CCE_LLRS, 100);
+    apb.write(BNG_REG_CCE_LLRS, 12, 1'b1);
+    apb.write(BNG_REG_CCE_LLRS, 132, 1'b1);
+    apb.write(BNG_REG_CCE_LLRS, 102, 1'b1);
+    apb.expect_read(BNG_REG_CCE_LLRS, 100);
+    apb.write(BNG_REG_N_CCE, 135);
+    apb.write(BNG_REG_N_CCE, 136, 1'b1);
+    apb.expect_read(BNG_REG_N_CCE, 135);
+    apb.write(BNG_REG_SIZE0 + 4, 11, 1'b1);
+    apb.write(BNG_REG_SIZE0 + 4, 141, 1'b1);
+    apb.expect_read(BNG_REG_SIZE0 + 4, BNG_RESET_SIZE);
+    apb.write(BNG_REG_CAND0 + 4 * 7, 'h1305);
+    apb.write(BNG_REG_CAND0 + 4 * 7, 'h1505, 1'b1);
+    apb.expect_read(BNG_REG_CAND0 + 4 * 7, 'h1305);
+    apb.write(BNG_REG_RING_RD, 8, 1'b1);
+    apb.expect_read(BNG_REG_RING_RD, 0);
+
+    // Reserved bits
+    apb.write(BNG_REG_RNTI0 + 4, 'h7FFF_1234);
+    apb.expect_read(BNG_REG_RNTI0 + 4, 'h0000_1234);
+
+    // Scan registers in the ue build
+    apb.write(BNG_REG_SCAN_AL_MASK, 1, 1'b1);
+    apb.read(BNG_REG_SCAN_THRESHOLD, value, 1'b1);
+
+    // RING_BASE and RING_SIZE while records wait behind HALT
+    cfg.set_cand(0, 0, 2, 'b0001);
+    cfg.set_cand(1, 8, 2, 'b0001);
+    image.place_cand(cfg, 0, 0, RntiUe, 311);
+    image.place_cand(cfg, 1, 0, RntiUe, 312);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_HALT);
+    fill_go(cfg, image, 0, occ);
+    wait_decodes(2, occasion_timeout);
+    env.cycles(100);
+    apb.write(BNG_REG_RING_BASE, RingBase + 'h4000, 1'b1);
+    apb.write(BNG_REG_RING_SIZE, 4, 1'b1);
+    apb.expect_read(BNG_REG_RING_BASE, RingBase);
+    apb.expect_read(BNG_REG_RING_SIZE, 8);
+    apb.expect_read(BNG_REG_RING_WR, 0);
+    apb.write(BNG_REG_CTRL, 0);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 2);
+
+    // Counters clear on any write
+    fw.check_counters();
+    apb.write(BNG_REG_CNT_DECODES, 'h55);
+    apb.write(BNG_REG_CNT_DETECTIONS, 0);
+    apb.expect_read(BNG_REG_CNT_DECODES, 0);
+    apb.expect_read(BNG_REG_CNT_DETECTIONS, 0);
+  endtask
+
+  // ==========================================================================
+  // Latency
+  // ==========================================================================
+
+  task automatic report_latency(string what, bng_expect occ);
+    longint unsigned cycles = fw.irq_cycle - occ.go_cycle;
+    int early = (occ.end_seen[BNG_END_W_COUNTS] & BNG_END_EARLY_MASK) >> BNG_END_EARLY_SHIFT;
+    int decodes = (occ.end_seen[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
+    string verdict;
+    if (cycles <= longint'(RequiredLatency)) verdict = "MET";
+    else verdict = "MISS";
+    $display("LATENCY %s: %0d decodes (%0d ended early) on %0d cores, GO to occasion-done interrupt %0d cycles, requirement %0d: %s",
+             what, decodes, early, fw.cores, cycles, RequiredLatency, verdict);
+  endtask
+
+  // 48 distinct N = 512 decodes failing CRC: 24 AL 8 candidates at 128 LLRs
+  // per CCE, each with A = 140 and A = 100
+  task automatic t_latency();
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = image_noise(cfg, 40);
+    bng_expect occ;
+    bng_fill request;
+    fw.identify();
+    fw.setup_ring(RingBase, 64, 0, BNG_IRQ_OCC_DONE);
+    cfg.sizes = '{140, 100, 60, 40};
+    for (int i = 0; i < 24; i++) cfg.set_cand(i, 4 * i, 3, 'b0011);
+    env.fill_wait(0, image, request);
+    cfg.write_to(apb);
+    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, occ);
+    if (occ.predicted_decodes() != 48 || occ.predicted_detections() != 0)
+      $fatal(1, "latency occasion is not 48 failing decodes");
+    fw.wait_closed(occasion_timeout);
+    report_latency("48 x N=512", occ);
+  endtask
+
+  // Failing decodes that end late: 33 AL 4 codewords at 76 LLRs per CCE
+  // (E = 304, N = 512), alternately A = 140 and A = 100, sent with an RNTI
+  // that differs from the programmed one in its last four bits. The model
+  // flags every path only at the last leaf. Fifteen candidates are also
+  // decoded at the other size to make 48 decodes.
+  task automatic t_latency_late();
+    bng_occ_cfg cfg = cfg_base(132, 76);
+    bng_image image = image_noise(cfg, 40);
+    bng_expect occ;
+    bng_fill request;
+    fw.identify();
+    fw.setup_ring(RingBase, 64, 0, BNG_IRQ_OCC_DONE);
+    cfg.sizes = '{140, 100, 60, 40};
+    cfg.set_rnti(0, RntiUe ^ 'hF);
+    for (int i = 0; i < 33; i++) begin
+      cfg.set_cand(i, 4 * i, 2, i < 15 ? 'b0011 : 1 << (i % 2));
+      image.place_cand(cfg, i, i % 2, RntiUe, 400 + i);
+    end
+    env.fill_wait(0, image, request);
+    cfg.write_to(apb);
+    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, occ);
+    if (occ.predicted_decodes() != 48 || occ.predicted_detections() != 0)
+      $fatal(1, "latency_late occasion is not 48 failing decodes");
+    fw.wait_closed(occasion_timeout);
+    report_latency("48 x N=512, 33 flagged at the last leaf", occ);
+  endtask
+
+  task automatic t_latency_al16();
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = image_noise(cfg, 40);
+    bng_expect occ;
+    bng_fill request;
+    fw.identify();
+    fw.setup_ring(RingBase, 64, 0, BNG_IRQ_OCC_DONE);
+    cfg.sizes = '{140, 100, 60, 40};
+    for (int i = 0; i < 8; i++) cfg.set_cand(i, 16 * i, 4, 'b1111);
+    for (int i = 0; i < 16; i++) cfg.set_cand(8 + i, 8 * i, 0, 'b1000);
+    env.fill_wait(0, image, request);
+    cfg.write_to(apb);
+    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    report_latency("32 AL16 + 16 AL1 at 128 LLRs per CCE", occ);
+  endtask
+
+endclass

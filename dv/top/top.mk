@@ -1,0 +1,113 @@
+# ============================================================================
+# top.mk : top-level testbench of bng_top
+# ============================================================================
+
+TOP_DIR   := dv/top
+TOP_BUILD := $(BUILD)/dv_top
+TOP_OBJ   := $(TOP_BUILD)/obj
+TOP_SIM   := $(TOP_OBJ)/Vbng_top_tb
+TOP_REGS  := $(TOP_BUILD)/bng_regs.svh
+
+# Tests run by make test-top, each also by name (make test-top-<name>). The
+# latency tests print MISS against the requirement and pass on their records.
+TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated \
+             payload_sizes big_e rm_boundary random stale_fill abandon_idle all_invalid \
+             abort_first rego_fill new_mid_search go_go_go small_ring ring_full axi_error \
+             reset_fill reset_halt reset_decode reset_first short_fill fill_stall \
+             reuse_rr_fill go_full cut_fill overflow no_marker registers latency latency_al16 \
+             latency_late
+
+TOP_TB_SOURCES := \
+  dv/common/bng_dpi_pkg.sv \
+  dv/common/bng_tb_pkg.sv \
+  $(TOP_DIR)/bng_occ_pkg.sv \
+  $(TOP_DIR)/bng_reset_if.sv \
+  $(TOP_DIR)/bng_stream_if.sv \
+  $(TOP_DIR)/bng_apb_if.sv \
+  $(TOP_DIR)/bng_axi_if.sv \
+  $(TOP_DIR)/bng_top_tb_pkg.sv \
+  $(TOP_DIR)/bng_top_tb.sv
+
+TOP_TB_HEADERS := $(wildcard $(TOP_DIR)/*.svh)
+
+# The occasion model is compiled here until the model library carries it
+OCC_C     := $(if $(shell grep -s bng_occ.c model/Makefile),,$(abspath model/bng_occ.c))
+
+TOP_RTL_LIST    ?= $(FILE_LIST)
+TOP_RTL_SOURCES  = $(filter %.sv,$(shell sed 's://.*::' $(TOP_RTL_LIST) 2>/dev/null))
+TOP_CORES       ?= 1
+
+TOP_VERILATOR_FLAGS := --binary -j 0 --timing --assert --timescale 1ps/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --top-module bng_top_tb -GNumCores=$(TOP_CORES) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
+  +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
+  -CFLAGS -O1 -CFLAGS -I$(abspath model) \
+  -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
+
+.PHONY: test-top test-top-build lint-top top-model
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+
+# Register map as SV constants, from the register header the software uses
+$(TOP_REGS): sw/bng_regs.h
+	@mkdir -p $(TOP_BUILD)
+	@{ echo "// Generated from sw/bng_regs.h by dv/top/top.mk, do not edit"; \
+	  $(CC) -dM -E -x c $< | sed -n -E 's/^#define (BNG_[A-Z0-9_]+) +(.+)$$/\1 \2/p' | sort | \
+	  sed -E "s/0x([0-9A-Fa-f]+)u/32'h\1/g; s/\b([0-9]+)u\b/32'd\1/g; \
+	          s/^([A-Z0-9_]+) (.*)$$/localparam int unsigned \1 = \2;/"; } > $@
+
+# The library is loaded at run time, so it is brought up to date before every
+# build without forcing one. Variables set on this command line must not
+# reach the model's make.
+top-model:
+	@$(MAKE) --no-print-directory -C model build/libbng_model.so MAKEOVERRIDES=
+
+$(TOP_SIM): $(TOP_REGS) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_RTL_LIST) $(TOP_RTL_SOURCES) \
+            model/bng_occ.c model/bng_occ.h | top-model
+	@mkdir -p $(TOP_BUILD)
+	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SOURCES) $(OCC_C) \
+	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
+
+test-top-build: $(TOP_SIM)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+
+# One run: $(call top_run,<test>) leaves the log in TOP_BUILD and fails
+# unless the simulator exits cleanly with a PASS line
+top_run = $(TOP_SIM) +TEST=$(1) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+  > $(TOP_BUILD)/$(1).log 2>&1 && grep -q "^TEST $(1) PASS" $(TOP_BUILD)/$(1).log
+
+test-top-%: $(TOP_SIM)
+	@$(call top_run,$*); status=$$?; \
+	  grep -E '^(TEST|LATENCY)|ERROR|Assertion|%Error' $(TOP_BUILD)/$*.log | head -20; \
+	  exit $$status
+
+test-top: $(TOP_SIM)
+	@pass=0; fail=0; failed=""; \
+	for test in $(TOP_TESTS); do \
+	  if $(call top_run,$$test); then \
+	    pass=$$((pass + 1)); echo "test-top: $$test PASS"; \
+	  else \
+	    fail=$$((fail + 1)); failed="$$failed $$test"; echo "test-top: $$test FAIL, see $(TOP_BUILD)/$$test.log"; \
+	  fi; \
+	  grep -h '^LATENCY' $(TOP_BUILD)/$$test.log || true; \
+	done; \
+	echo "test-top: $$pass passed, $$fail failed$${failed:+:}$$failed"; \
+	[ $$fail -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Lint of the testbench files
+# ----------------------------------------------------------------------------
+
+# Warnings in the RTL belong to the lint target, so only dv/top is judged here
+lint-top: $(TOP_REGS)
+	@verilator --lint-only -Wall -Wno-fatal --timing --assert --timescale 1ps/1ps \
+	  --top-module bng_top_tb +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
+	  rtl/lint.vlt $(TOP_DIR)/top.vlt -f $(TOP_RTL_LIST) $(TOP_TB_SOURCES) \
+	  > $(TOP_BUILD)/lint.log 2>&1 || { tail -20 $(TOP_BUILD)/lint.log; exit 1; }
+	@! grep -A2 -E '^%(Warning|Error)[^ ]*: *$(TOP_DIR)/' $(TOP_BUILD)/lint.log
+	@echo "lint-top: $(TOP_DIR) clean under -Wall"
