@@ -32,7 +32,7 @@ that covers the finding and says whether it runs today.
      - A failed check flags the path. Flags are sticky and inherited, flagged
        paths compete as in plain SCL, early termination when all are flagged,
        final choice among unflagged paths.
-     - COVER_DR1
+     - test-far-model (200,000 in make far), test-list-sort flagged-path check, make far RTL column
    * - DR2
      - A GO written before the first beat of its fill found the buffer still
        valid from an earlier fill and searched stale soft bits.
@@ -40,7 +40,7 @@ that covers the finding and says whether it runs today.
      - Valid is consumed at occasion start, GO has a REUSE bit, FILL_DONE
        status, and a pending set so a running occasion is abandoned only when
        the new buffer is valid.
-     - COVER_DR2
+     - test-top stale_fill
    * - DR3
      - Buffer release never fired for an occasion abandoned with rate recovery
        idle, an all-invalid occasion or ABORT before the first job, and a re-GO
@@ -48,68 +48,68 @@ that covers the finding and says whether it runs today.
      - high
      - Ownership is a level condition of the scheduler issuing from the buffer
        and rate recovery reading it.
-     - COVER_DR3
+     - test-top abandon_idle, all_invalid, abort_first, rego_fill
    * - DR4
      - A fast leaf passed codeword bits x to the CRC instead of u = x G, so a
        correct path failed its CRC.
      - high
      - Each leaf gives x to the partial sums and u to the CRC. Multi-bit
        syndrome update, CRC bits checked at the leaf's end.
-     - COVER_DR4
+     - not yet: fast leaves not built, core test ready for them
    * - DR5
      - The syndrome left out the 24 prepended ones, so a noiseless codeword
        failed its CRC.
      - high
      - Per-A seed and an x^m table to m = 187, also used by the scan residue.
-     - COVER_DR5
+     - test-noiseless (model), test-core noiseless (every A)
    * - DR6
      - The payload was read after the next job had rewritten the decided bits,
        and the frozen mask, labels and K map were single-buffered.
      - medium
      - Result register latched in one cycle. Frozen mask, labels and K map per
        channel buffer.
-     - COVER_DR6
+     - test-core b2b
    * - DR7
      - With a ring smaller than one occasion's records the end record could
        never be written, so firmware waiting for occasion done deadlocked.
      - high
      - Ring watermark interrupt, ring-full status, cores stall while the ring
        is full.
-     - COVER_DR7
+     - test-top small_ring, ring_full
    * - DR8
      - A reset of the block alone let a source in mid-fill start a new fill at
        beat 900, and the AXI master dropped WVALID in mid-burst.
      - high
      - TUSER first-beat marker, unmarked beats outside a fill dropped, HALT and
        AXI_IDLE, reset only with the interconnect or after HALT.
-     - COVER_DR8
+     - test-top reset_fill, reset_halt, reset_decode, reset_first
    * - DR9
      - A cancelled GO's end record overtook the previous occasion's records.
      - medium
      - End records in GO order. A cancelled GO's record waits for the previous
        occasion's end record.
-     - COVER_DR9
+     - test-top go_go_go, end-record order assertion in bng_sched
    * - DR10
      - The accuracy and false-alarm counts cannot run on the RTL within the CI
        time.
      - medium
      - make test takes the statistics from the bit-exact model and checks the
        RTL on a fixed subset. make bler and make far run the full counts.
-     - COVER_DR10
+     - make bler and make far with the RTL column
    * - DR11
      - The selection budget was low: the K = 164 tree needs about 122
        selection rounds, so a decode is near 480 cycles against about 520.
      - medium
      - Budget set at 500 cycles a decode. The model counts steps and rounds for
        every K at N = 512.
-     - COVER_DR11
+     - test-top latency and latency_late, make latency-table
    * - DR12
      - Rate recovery at 8 LLRs a cycle could not feed two cores with AL 16 jobs
        at E = 2048 issued back to back.
      - medium
      - Two-ended dispatch alternates long and short recoveries. The remaining
        limit is documented.
-     - COVER_DR12
+     - test-top latency_al16
 
 2. Second Review
 ================
@@ -134,14 +134,14 @@ and the test that covers it.
      - Each buffer keeps its fill length, cleared by reset and at fill start.
        A job whose last LLR lies past it is invalid and sets SHORT_FILL in the
        end record.
-     - COVER_R1
+     - test-top short_fill
    * - R2
      - A valid, unsearched buffer was overwritten by the next fill into it, so
        every later GO on that buffer searched the wrong occasion.
      - high
      - A first beat for a valid buffer is stalled as for an owned one.
        CTRL.DISCARDn releases a buffer firmware will not search.
-     - COVER_R2
+     - test-top fill_stall
    * - R3
      - A reuse GO whose occasion had nothing to issue released the buffer
        while the previous occasion's job still read it, so a waiting fill
@@ -149,24 +149,24 @@ and the test that covers it.
      - high
      - Ownership counts rate recovery's reads of the buffer whichever occasion
        they belong to.
-     - COVER_R3
+     - test-top reuse_rr_fill, ownership assertions in bng_sched and bng_ingress
    * - R4
      - Cancelled GOs need unbounded end-record storage while the ring is full,
        and stalling the GO write would deadlock firmware.
      - medium
      - Up to four cancelled end records are held. A GO that needs a fifth is
        refused with PSLVERR and STATUS.GO_FULL.
-     - COVER_R4
+     - test-top go_full
    * - R5
      - A first beat inside an unfinished fill had no defined outcome.
      - medium
      - A first beat always starts a new fill at LLR 0. The unfinished fill is
        discarded and counted, and its buffer is neither valid nor filling.
-     - COVER_R5
+     - test-top cut_fill, test-ratrec ingress
    * - R6
      - The scan build always began enumeration at the first position, so past
        96 jobs some CCEs of a large CORESET were never searched.
      - medium
      - SCAN_START in the shadowed scan settings, and the end record reports the
        first position not searched.
-     - COVER_R6
+     - not yet: scan build not built, rule in the interface document
