@@ -19,15 +19,17 @@ module bng_tb_clock #(
     forever #(HalfPeriodPs) clk_o = ~clk_o;
   end
 
-  logic started;
+  logic kick;
 
-  // Reset falls 1 ps after time zero, before the first clock edge. The edge
-  // resets every flop at once, so no assertion sees random state at the
-  // first clock edge.
+  // Reset is low from time zero and is pulsed high between 1 ps and 2 ps,
+  // before the first clock edge. The falling edge at 2 ps resets every flop,
+  // so no assertion sees random state at the first clock edge, and a monitor
+  // woken at time zero still sees reset.
   initial begin
-    started = 1'b0;
+    kick = 1'b0;
     reset_request = 1'b1;
-    #1 started = 1'b1;
+    #1 kick = 1'b1;
+    #1 kick = 1'b0;
   end
 
   always @(posedge clk_o or posedge reset_request) begin
@@ -35,7 +37,7 @@ module bng_tb_clock #(
     else released_q <= 1'b1;
   end
 
-  assign rst_no = !started || (released_q && !reset_request);
+  assign rst_no = kick || (released_q && !reset_request);
 
   // Reset is asserted at once and released on a rising edge. The request is
   // dropped on the falling edge before, to avoid a race with that rising
