@@ -14,7 +14,7 @@ MODEL_TESTS := test-model-tables test-dpi test-chain test-noiseless test-scl tes
                test-bler-short
 TESTS       += $(MODEL_TESTS)
 
-.PHONY: model-build $(MODEL_TESTS) bler far latency-table
+.PHONY: model-build $(MODEL_TESTS) bler far stats-core latency-table
 
 model-build:
 	@$(MAKE) --no-print-directory -s -C model
@@ -74,15 +74,36 @@ test-bler-short: model-build
 # Full statistics, outside make test
 # ----------------------------------------------------------------------------
 
+# The RTL column decodes the first RTL_FRAMES frames of each point (and
+# RTL_FAR_FRAMES of each false-alarm case) on the core testbench of the ue
+# build. A value of 0 leaves the column out.
+BLER_FRAMES    := 20000
+FAR_FRAMES     := 200000
+RTL_FRAMES     ?= $(BLER_FRAMES)
+RTL_FAR_FRAMES ?= $(FAR_FRAMES)
+STATS_JOBS     ?= $(shell nproc)
+
+stats_rtl = $(if $(filter 0,$(1)),,--core $(CORE_BIN) --core-seed $(CORE_SEED) --rtl-frames $(1) \
+            --work $(MODEL_STATS)/vectors)
+
+# The core testbench is a prerequisite only when the column runs, and its
+# name is known only once dv/core/core.mk has been read
+stats-core:
+	@[ "$(STATS_RTL_FRAMES)" = 0 ] || [ "$(VARIANT)" = ue ] || \
+	  { echo "the RTL column runs on the ue build, set VARIANT=ue or RTL_FRAMES=0" >&2; exit 1; }
+	@[ "$(STATS_RTL_FRAMES)" = 0 ] || $(MAKE) --no-print-directory $(CORE_BIN)
+
 bler: model-build
+	@$(MAKE) --no-print-directory stats-core STATS_RTL_FRAMES=$(RTL_FRAMES)
 	@mkdir -p $(MODEL_STATS)
-	@set -o pipefail; $(PYTHON) model/stats.py bler --model $(MODEL_BIN) --frames 20000 2>&1 | \
-	  tee $(MODEL_STATS)/bler.log
+	@set -o pipefail; $(PYTHON) model/stats.py bler --model $(MODEL_BIN) --frames $(BLER_FRAMES) \
+	  --jobs $(STATS_JOBS) $(call stats_rtl,$(RTL_FRAMES)) 2>&1 | tee $(MODEL_STATS)/bler.log
 
 far: model-build
+	@$(MAKE) --no-print-directory stats-core STATS_RTL_FRAMES=$(RTL_FAR_FRAMES)
 	@mkdir -p $(MODEL_STATS)
-	@set -o pipefail; $(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames 200000 2>&1 | \
-	  tee $(MODEL_STATS)/far.log
+	@set -o pipefail; $(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames $(FAR_FRAMES) \
+	  --jobs $(STATS_JOBS) $(call stats_rtl,$(RTL_FAR_FRAMES)) 2>&1 | tee $(MODEL_STATS)/far.log
 
 latency-table: model-build
 	@$(MODEL_BIN) latency > doc/latency.rst

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 # ============================================================================
-# stats.py : BLER and false-alarm runs of the reference model
+# stats.py : BLER and false-alarm runs of the model and the RTL
 # ============================================================================
 
 import argparse
+import functools
 import math
 import os
+import re
 import subprocess
 import sys
 import time
@@ -36,6 +38,9 @@ SHORT_CASES = {
 FAR_CASES = ((140, 1024), (40, 1024))
 FAR_SNR_DB = -4.0
 FAR_LIMIT_PER_200K = 2
+FAR_RNTIS = "0x4601,0x1234,0xC001,0xFFF0"
+
+VECTOR_HEADER = 64
 
 
 def run(model, args):
@@ -54,6 +59,90 @@ def chunks(frames, parts):
 
 
 # ----------------------------------------------------------------------------
+# RTL runs on the core testbench
+# ----------------------------------------------------------------------------
+
+def split_vectors(path, parts):
+    with open(path, "rb") as source:
+        header = bytearray(source.read(VECTOR_HEADER))
+        a, e, frames = (int.from_bytes(header[at:at + 4], "little") for at in (8, 12, 24))
+        pieces = []
+        for index, (_, count) in enumerate(chunks(frames, parts)):
+            piece = f"{path[:-4]}-{index}.bin"
+            header[24:28] = count.to_bytes(4, "little")
+            with open(piece, "wb") as target:
+                target.write(header)
+                for _ in range(count):
+                    frame = source.read(a + 9 * e)
+                    if len(frame) != a + 9 * e:
+                        raise RuntimeError(f"{path} is truncated")
+                    target.write(frame)
+            pieces.append(piece)
+    os.remove(path)
+    return pieces
+
+
+def run_core(core, vectors, rntis, seed):
+    args = [core, "+test=vectors", f"+vectors={vectors}", f"+rntis={rntis}", "+verilator+rand+reset+2",
+            f"+verilator+seed+{seed}", f"+seed={seed}"]
+    result = subprocess.run(args, capture_output=True, text=True, check=False)
+    log = result.stdout + result.stderr
+    passed = re.search(r"^tb_core: PASS .* (\d+) early,", log, re.M)
+    counts = re.search(r"^vectors: .* frames=(\d+) block_errors=(\d+) detections=(\d+)$", log, re.M)
+    if result.returncode or not passed or not counts:
+        with open(vectors + ".log", "w", encoding="utf-8") as file:
+            file.write(log)
+        failure = re.search(r"^tb_core: FAIL .*$", log, re.M)
+        raise RuntimeError(f"{vectors}: {failure.group(0) if failure else 'no verdict'}, see {vectors}.log")
+    os.remove(vectors)
+    return [*map(int, counts.groups()), int(passed.group(1))]
+
+
+def rtl_runs(model, core, seed, work, jobs, rntis, points):
+    """Totals [frames, block errors, detections, early] per key, and the wall time."""
+    os.makedirs(work, exist_ok=True)
+    start = time.time()
+    futures = []
+    pool = ThreadPoolExecutor(max_workers=jobs)
+    try:
+        for key, encode_args, check in points:
+            # Encode only a little ahead of the RTL to bound the disk space
+            while sum(not future.done() for _, future in futures) > 2 * jobs:
+                time.sleep(0.5)
+            for _, future in futures:
+                if future.done():
+                    future.result()
+            path = os.path.join(work, "_".join(map(str, key)) + ".bin")
+            encoded = subprocess.run([model, "encode", *encode_args, "-o", path], capture_output=True,
+                                     text=True, check=False)
+            if encoded.returncode:
+                raise RuntimeError(f"encode {key}: {encoded.stderr.strip()}")
+            check(path)
+            for piece in split_vectors(path, jobs):
+                futures.append((key, pool.submit(run_core, core, piece, rntis, seed)))
+
+        totals = {}
+        for key, future in futures:
+            entry = totals.setdefault(key, [0, 0, 0, 0])
+            for i, value in enumerate(future.result()):
+                entry[i] += value
+    finally:
+        pool.shutdown(cancel_futures=True)
+    return totals, time.time() - start
+
+
+def check_frames(model, reference, names, options, path):
+    """Raise unless the vector file gives the last four counts of the model run."""
+    expected = [int(value) for value in run(model, reference)[-1][-4:]]
+    decodes = []
+    for kind in ("--fixed", "--double"):
+        decodes.append(dict(row for row in run(model, ["decode", kind, *options, path]) if len(row) == 2))
+    seen = [int(counts[name]) for name in names for counts in decodes]
+    if seen != expected:
+        raise RuntimeError(f"{path} does not hold the frames of the model run: {seen} against {expected}")
+
+
+# ----------------------------------------------------------------------------
 # BLER
 # ----------------------------------------------------------------------------
 
@@ -68,15 +157,21 @@ def snr_at_target(points):
     return None
 
 
-def bler(model, cases, frames, seed, jobs, fast_leaves, limit_gap):
-    tasks = []
+def bler(model, cases, frames, seed, jobs, fast_leaves, limit_gap, rtl=None):
+    tasks, points = [], []
     for (a, e), snrs in cases.items():
         for index, snr in enumerate(snrs):
+            code = ["--payload", str(a), "--e", str(e), "--snr", f"{snr}", "--seed", str(seed + 1000 * index)]
             for first, count in chunks(frames, max(1, frames // 5000)):
-                args = ["bler", "--payload", str(a), "--e", str(e), "--snr", f"{snr}", "--frames", str(count),
-                        "--first", str(first), "--seed", str(seed + 1000 * index), "--fast-leaves",
+                args = ["bler", *code, "--frames", str(count), "--first", str(first), "--fast-leaves",
                         str(fast_leaves)]
                 tasks.append(((a, e, snr), args))
+            if rtl:
+                subset = [*code, "--frames", str(rtl.frames)]
+                leaves = ["--fast-leaves", str(fast_leaves)]
+                check = functools.partial(check_frames, model, ["bler", *subset, *leaves],
+                                          ("frame_errors", "false_detections"), leaves)
+                points.append(((a, e, snr), subset, check))
 
     start = time.time()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -89,33 +184,63 @@ def bler(model, cases, frames, seed, jobs, fast_leaves, limit_gap):
         for i in range(5):
             entry[i] += int(row[1 + i])
 
+    if rtl:
+        rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "one", points)
+
     failures = 0
-    print(f"bler: {frames} frames per point, seed {seed}, fast_leaves {fast_leaves}, scale from the model")
-    print("bler: A    E     Es/N0   fixed BLER  double BLER  fixed false  double false")
+    print(f"bler: {frames} frames per point on the models, seed {seed}, fast_leaves {fast_leaves}, "
+          f"scale from the model")
+    if rtl:
+        print(f"bler: {rtl.frames} frames per point on the RTL, the first {rtl.frames} of each point, "
+              f"every decode compared bit for bit with the fixed model")
+    print(f"bler: A    E     Es/N0 {'  RTL BLER' if rtl else ''}  fixed BLER  double BLER"
+          f"{'  RTL false' if rtl else ''}  fixed false  double false")
     summary = []
     for (a, e), snrs in cases.items():
-        fixed_points, double_points = [], []
+        rtl_points, fixed_points, double_points = [], [], []
         for snr in snrs:
             count, fixed_err, double_err, fixed_false, double_false = totals[(a, e, snr)]
             fixed_points.append((snr, fixed_err / count))
             double_points.append((snr, double_err / count))
-            print(f"bler: {a:<4} {e:<5} {snr:+6.2f}  {fixed_err / count:10.5f}  {double_err / count:11.5f}"
-                  f"  {fixed_false:11d}  {double_false:12d}")
-        summary.append(((a, e), snr_at_target(fixed_points), snr_at_target(double_points)))
+            rtl_bler = rtl_false = ""
+            if rtl:
+                rtl_count, rtl_err, rtl_det, _ = rtl_totals[(a, e, snr)]
+                rtl_points.append((snr, rtl_err / rtl_count))
+                rtl_bler = f"  {rtl_err / rtl_count:8.5f}"
+                rtl_false = f"  {rtl_det - (rtl_count - rtl_err):9d}"
+            print(f"bler: {a:<4} {e:<5} {snr:+6.2f}{rtl_bler}  {fixed_err / count:10.5f}  "
+                  f"{double_err / count:11.5f}{rtl_false}  {fixed_false:11d}  {double_false:12d}")
+        summary.append(((a, e), snr_at_target(rtl_points), snr_at_target(fixed_points),
+                        snr_at_target(double_points)))
+
+    def decibels(value, width):
+        return f"{'n/a':>{width}}" if value is None else f"{value:{width}.3f}"
 
     if limit_gap:
+        # A gap from fewer frames than the target names is printed, not judged
+        judge_rtl = rtl is not None and rtl.frames >= frames
         print(f"bler: SNR at {TARGET_BLER:.0%} BLER, log-linear, target gap {TARGET_GAP_DB} dB")
-        print("bler: A    E     fixed dB  double dB  gap dB  verdict")
-        for (a, e), fixed_snr, double_snr in summary:
-            if fixed_snr is None or double_snr is None:
-                print(f"bler: {a:<4} {e:<5} 1% BLER is not bracketed by the SNR points: FAIL")
-                failures += 1
-                continue
-            gap = fixed_snr - double_snr
-            verdict = "pass" if gap <= TARGET_GAP_DB else "FAIL"
+        if rtl and not judge_rtl:
+            print(f"bler: the RTL gap is not judged, the RTL ran {rtl.frames} of {frames} frames per point")
+        print(f"bler: A    E    {'   RTL dB' if rtl else ''}  fixed dB  double dB{'  RTL gap' if rtl else ''}"
+              f"  fixed gap  verdict")
+        for (a, e), rtl_snr, fixed_snr, double_snr in summary:
+            gaps = {}
+            for name, value in (("RTL", rtl_snr), ("fixed", fixed_snr)):
+                if value is not None and double_snr is not None:
+                    gaps[name] = value - double_snr
+            judged = ("fixed", "RTL") if judge_rtl else ("fixed",)
+            verdict = "pass" if all(gaps.get(name, math.inf) <= TARGET_GAP_DB for name in judged) else "FAIL"
             failures += verdict == "FAIL"
-            print(f"bler: {a:<4} {e:<5} {fixed_snr:8.3f}  {double_snr:9.3f}  {gap:6.3f}  {verdict}")
-    print(f"bler: {len(tasks)} runs on {jobs} workers in {elapsed:.1f} s")
+            rtl_snr_text = f"  {decibels(rtl_snr, 7)}" if rtl else ""
+            rtl_gap_text = f"  {decibels(gaps.get('RTL'), 7)}" if rtl else ""
+            print(f"bler: {a:<4} {e:<5}{rtl_snr_text}  {decibels(fixed_snr, 8)}  {decibels(double_snr, 9)}"
+                  f"{rtl_gap_text}  {decibels(gaps.get('fixed'), 9)}  {verdict}")
+    print(f"bler: models, {len(tasks)} runs on {jobs} workers in {elapsed:.1f} s")
+    if rtl:
+        rtl_frames = sum(entry[0] for entry in rtl_totals.values())
+        print(f"bler: RTL, {rtl_frames} frames on {jobs} processes in {rtl_elapsed:.1f} s, "
+              f"{rtl_frames / rtl_elapsed:.1f} frames/s")
     return failures, totals
 
 
@@ -138,16 +263,23 @@ def bler_short(model, frames, seed, jobs):
 # False alarms
 # ----------------------------------------------------------------------------
 
-def far(model, frames, seed, jobs):
+def far_limit(frames):
     limit = FAR_LIMIT_PER_200K * frames // 200000
-    if frames < 200000:
-        limit = max(limit, 1)
-    tasks = []
+    return max(limit, 1) if frames < 200000 else limit
+
+
+def far(model, frames, seed, jobs, rtl=None):
+    limit = far_limit(frames)
+    tasks, points = [], []
     for a, e in FAR_CASES:
+        code = ["--payload", str(a), "--e", str(e), "--snr", str(FAR_SNR_DB), "--seed", str(seed)]
         for first, count in chunks(frames, max(1, frames // 10000)):
-            args = ["far", "--payload", str(a), "--e", str(e), "--snr", str(FAR_SNR_DB), "--frames", str(count),
-                    "--first", str(first), "--seed", str(seed)]
-            tasks.append(((a, e), args))
+            tasks.append(((a, e), ["far", *code, "--frames", str(count), "--first", str(first)]))
+        if rtl:
+            subset = [*code, "--frames", str(rtl.frames)]
+            check = functools.partial(check_frames, model, ["far", *subset],
+                                      ("false_detections", "early_terminations"), ["--rnti", FAR_RNTIS])
+            points.append(((a, e), [*subset, "--noise-only", "--rnti", FAR_RNTIS.split(",")[0]], check))
 
     start = time.time()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -160,16 +292,34 @@ def far(model, frames, seed, jobs):
         for i in range(5):
             entry[i] += int(row[i])
 
+    if rtl:
+        rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "four", points)
+
     failures = 0
     print(f"far: noise-only decodes against four RNTIs, Es/N0 {FAR_SNR_DB} dB, seed {seed}, "
-          f"limit {limit} per case")
-    print("far: A    E     decodes  fixed det  double det  fixed early  double early  verdict")
+          f"limit {limit} per case on the models")
+    if rtl:
+        # The testbench draws RNTI slots 1 to 3 per frame
+        print(f"far: {rtl.frames} decodes per case on the RTL, the first {rtl.frames} frames, limit "
+              f"{far_limit(rtl.frames)}, RNTI {FAR_RNTIS.split(',')[0]} in slot 0 and three other "
+              f"distinct RNTIs from the testbench")
+    print(f"far: A    E    {'  RTL decodes  RTL det  RTL early' if rtl else ''}  decodes  fixed det  double det"
+          f"  fixed early  double early  verdict")
     for (a, e), (count, fixed_det, double_det, fixed_early, double_early) in totals.items():
-        verdict = "pass" if max(fixed_det, double_det) <= limit else "FAIL"
-        failures += verdict == "FAIL"
-        print(f"far: {a:<4} {e:<5} {count:7d}  {fixed_det:9d}  {double_det:10d}  {fixed_early:11d}"
-              f"  {double_early:12d}  {verdict}")
-    print(f"far: {len(tasks)} runs on {jobs} workers in {elapsed:.1f} s")
+        passed = max(fixed_det, double_det) <= limit
+        rtl_text = ""
+        if rtl:
+            rtl_count, _, rtl_det, rtl_early = rtl_totals[(a, e)]
+            passed = passed and rtl_det <= far_limit(rtl_count)
+            rtl_text = f"  {rtl_count:11d}  {rtl_det:7d}  {rtl_early:9d}"
+        failures += not passed
+        print(f"far: {a:<4} {e:<5}{rtl_text}  {count:7d}  {fixed_det:9d}  {double_det:10d}  {fixed_early:11d}"
+              f"  {double_early:12d}  {'pass' if passed else 'FAIL'}")
+    print(f"far: models, {len(tasks)} runs on {jobs} workers in {elapsed:.1f} s")
+    if rtl:
+        rtl_frames = sum(entry[0] for entry in rtl_totals.values())
+        print(f"far: RTL, {rtl_frames} frames on {jobs} processes in {rtl_elapsed:.1f} s, "
+              f"{rtl_frames / rtl_elapsed:.1f} frames/s")
     return failures
 
 
@@ -181,16 +331,30 @@ def main():
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--fast-leaves", type=int, default=0)
+    parser.add_argument("--core", help="core testbench binary, which adds the RTL column")
+    parser.add_argument("--core-seed", type=int, default=7)
+    parser.add_argument("--rtl-frames", type=int, help="RTL frames per point, by default all of them")
+    parser.add_argument("--work", default="build/model/vectors", help="folder for the RTL vector files")
     args = parser.parse_args()
+
+    frames = args.frames or {"bler": 20000, "bler-short": 1000, "far": 20000}[args.command]
+    rtl = None
+    if args.core:
+        rtl_frames = frames if args.rtl_frames is None else args.rtl_frames
+        rtl = argparse.Namespace(core=args.core, frames=rtl_frames, seed=args.core_seed, work=args.work)
+        if not os.access(args.core, os.X_OK) or not 0 < rtl.frames <= frames or args.command == "bler-short":
+            print(f"{args.command}: FAIL, the RTL column needs an executable --core with bler or far, "
+                  f"and 1 to {frames} RTL frames")
+            return 1
 
     try:
         if args.command == "bler":
-            failures, _ = bler(args.model, BLER_CASES, args.frames or 20000, args.seed, args.jobs,
-                               args.fast_leaves, True)
+            failures, _ = bler(args.model, BLER_CASES, frames, args.seed, args.jobs, args.fast_leaves, True,
+                               rtl)
         elif args.command == "bler-short":
-            failures = bler_short(args.model, args.frames or 1000, args.seed, args.jobs)
+            failures = bler_short(args.model, frames, args.seed, args.jobs)
         else:
-            failures = far(args.model, args.frames or 20000, args.seed, args.jobs)
+            failures = far(args.model, frames, args.seed, args.jobs, rtl)
     except RuntimeError as error:
         print(f"{args.command}: FAIL, {error}")
         return 1
