@@ -122,6 +122,7 @@ include dv/core/core.mk
 include dv/list_sort/list_sort.mk
 include dv/ratrec/ratrec.mk
 include dv/top/top.mk
+include dv/mutants/mutants.mk
 
 TESTS += test-core test-list-sort test-ratrec test-ratrec-cycles test-top
 

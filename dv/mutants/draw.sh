@@ -29,8 +29,8 @@ if [[ ! -s $table ]]; then
 # Each row is a one-line fault planted on purpose to check that its test
 # fails. dv/mutants/run.sh applies a row to a copy under build/mutants/ and
 # never to rtl/. Rows come from dv/mutants/draw.sh and are not edited, except
-# that a survivor's note is filled in with "equivalent: eqy <module>" once
-# eqy proves the fault equivalent, or "waived: <reason>" (two rows at most).
+# that a survivor's note is filled in with "equivalent: eqy <module> [cut
+# <wires>]" once eqy proves it equivalent, or "waived: <reason>" (two at most).
 # A row leaves only when it does not build or its line is gone.
 id	unit	kind	file	line	old	new	test	note
 EOF

@@ -1,0 +1,98 @@
+# ============================================================================
+# mutants.mk : mutant draw and runs
+# ============================================================================
+
+# Included by the top Makefile after dv/core/core.mk and
+# dv/list_sort/list_sort.mk, whose binaries are the build steps below.
+
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_BUILD   := $(BUILD)/mutants
+MUTANT_SEED    ?= 1
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 900
+
+# ----------------------------------------------------------------------------
+# Units
+# ----------------------------------------------------------------------------
+
+MUTANT_UNITS := bng_sc bng_list bng_crc bng_core bng_ingress bng_ratrec bng_sched bng_regs \
+                bng_dma bng_rntirec
+
+# Files of each unit. FILE=TEST sends that file's rows to another test.
+MUTANT_FILES_bng_sc      := rtl/bng_sc.sv rtl/bng_sc_ctrl.sv rtl/bng_sc_lanes.sv rtl/bng_sc_leaf.sv \
+                            rtl/bng_sc_label.sv
+MUTANT_FILES_bng_list    := rtl/bng_list.sv rtl/bng_psum.sv rtl/bng_list_sort.sv=test-list-sort
+MUTANT_FILES_bng_crc     := rtl/bng_crc.sv rtl/bng_crc_kmap.sv
+MUTANT_FILES_bng_core    := rtl/bng_chanbuf.sv
+MUTANT_FILES_bng_ingress := rtl/bng_ingress.sv
+MUTANT_FILES_bng_ratrec  := rtl/bng_ratrec.sv rtl/bng_ratrec_code.sv rtl/bng_ratrec_combine.sv \
+                            rtl/bng_ratrec_deint.sv rtl/bng_ratrec_frozen.sv
+MUTANT_FILES_bng_sched   := rtl/bng_sched.sv rtl/bng_sched_enum.sv rtl/bng_sched_endq.sv
+MUTANT_FILES_bng_regs    := rtl/bng_regs.sv
+MUTANT_FILES_bng_dma     := rtl/bng_dma.sv rtl/bng_dma_format.sv rtl/bng_fifo.sv
+MUTANT_FILES_bng_rntirec := rtl/bng_rntirec.sv
+
+# Rows per unit: control, then data. 15 of the 30 are control.
+MUTANT_SHARE_bng_sc      := 2 3
+MUTANT_SHARE_bng_list    := 2 2
+MUTANT_SHARE_bng_crc     := 2 2
+MUTANT_SHARE_bng_core    := 1 0
+MUTANT_SHARE_bng_ingress := 2 1
+MUTANT_SHARE_bng_ratrec  := 1 2
+MUTANT_SHARE_bng_sched   := 2 2
+MUTANT_SHARE_bng_regs    := 1 1
+MUTANT_SHARE_bng_dma     := 1 1
+MUTANT_SHARE_bng_rntirec := 1 1
+
+MUTANT_TEST_bng_sc      := test-core
+MUTANT_TEST_bng_list    := test-core
+MUTANT_TEST_bng_crc     := test-core
+MUTANT_TEST_bng_core    := test-core
+MUTANT_TEST_bng_ingress := test-top
+MUTANT_TEST_bng_ratrec  := test-top
+MUTANT_TEST_bng_sched   := test-top
+MUTANT_TEST_bng_regs    := test-top
+MUTANT_TEST_bng_dma     := test-top
+MUTANT_TEST_bng_rntirec := test-top
+
+# A unit's rows run from the landing where its own tests first pass. Until
+# then they are reported as not yet run.
+MUTANT_RUN_bng_sc      := yes
+MUTANT_RUN_bng_list    := yes
+MUTANT_RUN_bng_crc     := yes
+MUTANT_RUN_bng_core    := yes
+MUTANT_RUN_bng_ingress := no
+MUTANT_RUN_bng_ratrec  := no
+MUTANT_RUN_bng_sched   := no
+MUTANT_RUN_bng_regs    := no
+MUTANT_RUN_bng_dma     := no
+MUTANT_RUN_bng_rntirec := no
+
+# Build step of each test, as a target inside a copy built with BUILD=build
+MUTANT_STEPS := test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
+                test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN)) \
+                test-top=test-top-build
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: mutants mutants-draw
+
+mutants:
+	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_SEED_RUN=$(SEED) MUTANT_STEPS="$(MUTANT_STEPS)" \
+	  MUTANT_UNITS="$(MUTANT_UNITS)" \
+	  MUTANT_RUN_UNITS="$(foreach unit,$(MUTANT_UNITS),$(if $(filter yes,$(MUTANT_RUN_$(unit))),$(unit)))" \
+	  dv/mutants/run.sh
+
+# Draws only the rows a unit is missing, so a second draw adds nothing. A
+# unit without RTL is left for a later draw.
+mutants-draw:
+	@$(foreach unit,$(MUTANT_UNITS), \
+	  if [ -f $(firstword $(subst =, ,$(firstword $(MUTANT_FILES_$(unit))))) ]; then \
+	    MUTANT_TABLE=$(MUTANT_TABLE) dv/mutants/draw.sh $(unit) $(MUTANT_TEST_$(unit)) \
+	      $(MUTANT_SHARE_$(unit)) $(MUTANT_SEED) $(MUTANT_FILES_$(unit)); \
+	  else \
+	    echo "draw: $(unit) has no RTL yet, its rows are left for a later draw"; \
+	  fi;)
