@@ -48,21 +48,9 @@ module bng_ratrec_deint
   localparam int unsigned SizeW = $clog2(Sizes);
   localparam int unsigned FlatLlrs = CBUF_WORDS * WORD_LLRS;
 
-  typedef logic [SUBBLOCK_SIZE-1:0][SUBBLOCK_BITS-1:0] block_map_t;
   typedef logic [Sizes-1:0][CHAN_WORDS-1:0][CHAN_LLRS-1:0][POS_W-1:0] source_table_t;
   typedef logic [Sizes-1:0][CHAN_WORDS-1:0][CBUF_WORDS-1:0] need_table_t;
   typedef logic [Sizes-1:0][CHAN_WORDS-1:0] size_mask_t;
-
-  function automatic block_map_t invert_pattern();
-    block_map_t inverse;
-    inverse = '0;
-    for (int i = 0; i < SUBBLOCK_SIZE; i++) begin
-      inverse[SUBBLOCK_PERM[i]] = SUBBLOCK_BITS'(i);
-    end
-    return inverse;
-  endfunction
-
-  localparam block_map_t SubblockInverse = invert_pattern();
 
   // Channel position p takes y(Jinv(p)), Jinv(p) = Pinv(p / B) B + p mod B
   // with B = N / 32. The table holds Jinv for every lane of every word.
@@ -76,7 +64,7 @@ module bng_ratrec_deint
         for (int j = 0; j < CHAN_LLRS; j++) begin
           position = a * CHAN_LLRS + j;
           if (position < (MinCode << s)) begin
-            table_out[s][a][j] = POS_W'(int'(SubblockInverse[position/block]) * block +
+            table_out[s][a][j] = POS_W'(int'(SUBBLOCK_INVERSE[position/block]) * block +
                                         position % block);
           end else begin
             table_out[s][a][j] = '0;

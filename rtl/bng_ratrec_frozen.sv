@@ -32,18 +32,6 @@ module bng_ratrec_frozen
   localparam int unsigned BatchW = $clog2(Batches);
 
   typedef logic [Sizes-1:0][N_MAX-1:0][POS_W-1:0] size_table_t;
-  typedef logic [SUBBLOCK_SIZE-1:0][SUBBLOCK_BITS-1:0] block_map_t;
-
-  function automatic block_map_t invert_pattern();
-    block_map_t inverse;
-    inverse = '0;
-    for (int i = 0; i < SUBBLOCK_SIZE; i++) begin
-      inverse[SUBBLOCK_PERM[i]] = SUBBLOCK_BITS'(i);
-    end
-    return inverse;
-  endfunction
-
-  localparam block_map_t SubblockInverse = invert_pattern();
 
   // Positions below N in decreasing reliability, per code size, and their
   // circular-buffer indices Pinv(p / B) B + p mod B
@@ -60,7 +48,7 @@ module bng_ratrec_frozen
         position = int'(RELIABILITY_512[r]);
         if (position < (64 << s)) begin
           if (buffer_order) begin
-            table_out[s][taken] = POS_W'((int'(SubblockInverse[position>>shift]) << shift) |
+            table_out[s][taken] = POS_W'((int'(SUBBLOCK_INVERSE[position>>shift]) << shift) |
                                               (position & ((1 << shift) - 1)));
           end else begin
             table_out[s][taken] = POS_W'(position);

@@ -88,4 +88,19 @@ package bng_tables_pkg;
   };
   // verilog_format: on
 
+  // Inverse sub-block pattern, the block of the interleaved order that holds
+  // each codeword block
+  typedef logic [SUBBLOCK_SIZE-1:0][SUBBLOCK_BITS-1:0] subblock_map_t;
+
+  function automatic subblock_map_t subblock_inverse();
+    subblock_map_t inverse;
+    inverse = '0;
+    for (int i = 0; i < SUBBLOCK_SIZE; i++) begin
+      inverse[SUBBLOCK_PERM[i]] = SUBBLOCK_BITS'(i);
+    end
+    return inverse;
+  endfunction
+
+  localparam subblock_map_t SUBBLOCK_INVERSE = subblock_inverse();
+
 endpackage
