@@ -21,7 +21,8 @@ module bng_ram_sp #(
 );
 
 `ifdef BNG_RAM_MACRO
-  // Macro mapping for synthesis, selected by size
+  // Macro mapping for synthesis, selected by size. The mapping modules are in
+  // syn/ and instantiate the ASAP7 fakeram macros.
   if (Depth == 2048 && Width == 48) begin : gen_macro_2048x48
     bng_ram_macro_2048x48 u_macro (
         .clk_i  (clk_i),
