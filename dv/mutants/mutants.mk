@@ -11,6 +11,9 @@ MUTANT_SEED    ?= 1
 MUTANT_JOBS    ?= 4
 MUTANT_TIMEOUT ?= 900
 
+# Rows to run, all when empty
+MUTANT_IDS     ?=
+
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
@@ -56,17 +59,21 @@ MUTANT_TEST_bng_dma     := test-top
 MUTANT_TEST_bng_rntirec := test-top
 
 # A unit's rows run from the landing where its own tests first pass. Until
-# then they are reported as not yet run.
+# then they are reported as not yet run, with the reason below.
 MUTANT_RUN_bng_sc      := yes
 MUTANT_RUN_bng_list    := yes
 MUTANT_RUN_bng_crc     := yes
 MUTANT_RUN_bng_core    := yes
-MUTANT_RUN_bng_ingress := no
+MUTANT_RUN_bng_ingress := yes
 MUTANT_RUN_bng_ratrec  := no
-MUTANT_RUN_bng_sched   := no
-MUTANT_RUN_bng_regs    := no
-MUTANT_RUN_bng_dma     := no
+MUTANT_RUN_bng_sched   := yes
+MUTANT_RUN_bng_regs    := yes
+MUTANT_RUN_bng_dma     := yes
 MUTANT_RUN_bng_rntirec := no
+
+MUTANT_WHY_bng_ratrec  := M19 survives: it delays job acceptance by one cycle, still within E/8 + 16, and needs a new test or a proof
+MUTANT_WHY_bng_rntirec := the unit is not written yet
+export MUTANT_WHY_bng_ratrec MUTANT_WHY_bng_rntirec
 
 # Build step of each test, as a target inside a copy built with BUILD=build
 MUTANT_STEPS := test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
@@ -84,7 +91,7 @@ mutants:
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_SEED_RUN=$(SEED) MUTANT_STEPS="$(MUTANT_STEPS)" \
 	  MUTANT_UNITS="$(MUTANT_UNITS)" \
 	  MUTANT_RUN_UNITS="$(foreach unit,$(MUTANT_UNITS),$(if $(filter yes,$(MUTANT_RUN_$(unit))),$(unit)))" \
-	  dv/mutants/run.sh
+	  dv/mutants/run.sh $(MUTANT_IDS)
 
 # Draws only the rows a unit is missing, so a second draw adds nothing. A
 # unit without RTL is left for a later draw.

@@ -159,7 +159,7 @@ run_one() {
   fi
 
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS -u MAKEOVERRIDES \
-    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD=build SEED="$seed" "$test" \
+    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD=build SEED="$seed" TOP_STOP_ON_FAIL=1 "$test" \
     > "$dir/mutant-test.log" 2>&1 && status=0 || status=$?
   detail="$test, $((SECONDS - started))s"
 
@@ -302,7 +302,9 @@ while IFS=$'\t' read -r id unit kind file line old new test note; do
         state="line moved to $at"
       fi
     fi
-    printf "$line_format" "$id" "$unit" "$file:$line" "not yet run" "the unit's tests have not passed ($state)"
+    why_variable=MUTANT_WHY_$unit
+    why=${!why_variable:-"the unit's tests have not passed"}
+    printf "$line_format" "$id" "$unit" "$file:$line" "not yet run" "$why ($state)"
     tally "not yet run"
     continue
   fi

@@ -37,6 +37,9 @@ TOP_RTL_LIST    ?= $(FILE_LIST)
 TOP_RTL_SOURCES  = $(filter %.sv,$(shell sed 's://.*::' $(TOP_RTL_LIST) 2>/dev/null))
 TOP_CORES       ?= 1
 
+# Set to stop test-top at its first failure, as the mutant runs do
+TOP_STOP_ON_FAIL ?=
+
 TOP_VERILATOR_FLAGS := --binary -j 0 --timing --assert --timescale 1ps/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module bng_top_tb -GNumCores=$(TOP_CORES) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
@@ -93,6 +96,7 @@ test-top: $(TOP_SIM)
 	    pass=$$((pass + 1)); echo "test-top: $$test PASS"; \
 	  else \
 	    fail=$$((fail + 1)); failed="$$failed $$test"; echo "test-top: $$test FAIL, see $(TOP_BUILD)/$$test.log"; \
+	    if [ -n "$(TOP_STOP_ON_FAIL)" ]; then break; fi; \
 	  fi; \
 	  grep -h '^LATENCY' $(TOP_BUILD)/$$test.log || true; \
 	done; \
