@@ -121,7 +121,7 @@ The figures below were measured in this tree by the make target named.
 | occasion of 48 failing N = 512 decodes, 1 core   | `make test-top-latency` | 31,085 cycles, target 13,000 (missed)                       |
 | RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (estimate, not the full count) |
 | RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact |
-| mutants of the core and front-end units          | `make mutants`          | 24 rows in CI: 19 killed, 3 proved equivalent by eqy, 2 waived |
+| mutants of the core and front-end units          | `make mutants`          | 25 rows in CI: 20 killed, 3 proved equivalent by eqy, 2 waived |
 
 ## 4 Known Issues
 
