@@ -263,8 +263,10 @@ then size index. Two jobs with equal (first CCE, AL, size) are merged into one
 decode, reported with the lowest candidate index and a mask of every merged
 candidate. A job is invalid, and is not decoded, when first CCE + AL > N_CCE,
 when its E = AL x CCE_LLRS is smaller than A + 24, or when its last LLR
-((first CCE + AL) x CCE_LLRS) exceeds the buffer's FILL_LEN. The last case
-also sets the SHORT_FILL flag of the end record.
+((first CCE + AL) x CCE_LLRS) exceeds the buffer's FILL_LEN. A job inside the
+CORESET that fails only the last test also sets the SHORT_FILL flag of the end
+record. REUSED is set only for an occasion that started, never for a cancelled
+GO, and a cancelled GO reports an invalid mask of 0.
 
 With two cores, core 0 takes jobs from the highest-AL end of the order and
 core 1 from the lowest, each when it has a free channel buffer. The order of

@@ -136,9 +136,10 @@ a weakness found by a test or by reasoning.
 | Second core not built | bng_sched, bng_dma and bng_top take NumCores = 2, and the top-level tests pass with two cores, but the ue build ships one. |
 | Scan build not built | No bng_rntirec, no scan enumerator, no file list. Its registers are refused with PSLVERR in the ue build. |
 | Core area above the plan | Pre-layout estimates: bng_crc about 97,000 cells (32 parallel syndrome columns per slot and a copy of the K map in the result register) and the lanes about 150,000, against the plan's 150,000 for a whole core. |
-| Timing not closed | Only pre-layout checks of single units were run: the selection network fits (1,144 ps for its first stage), rate recovery has +0.5 ps after repair, and the walk controller's label lookup shows -180 ps from one unbuffered net. Lanes, leaves and list were not timed. No `make synth` or `make pnr` yet. |
+| Timing not closed | Only pre-layout checks of single units were run: the selection network fits (1,144 ps for its first stage), rate recovery has +0.5 ps after repair, and the walk controller's label lookup shows -180 ps from one unbuffered net. Lanes, leaves and list were not timed, nor the register read mux, the watermark compare, or the scheduler's start path from TVALID into about 1,000 flop enables. No `make synth` or `make pnr` yet. |
 | Full RTL counts of `make bler` and `make far` not run | About 2 h 50 min and 1 h 20 min on this machine. Reduced counts were run, see above. The RTL column uses the testbench's RNTI tables, which differ from the model run's extra RNTIs. |
 | Coverage and formal runs not in place | They join CI once every unit runs at the top level. |
+| Top-level checks by rule | In an abandoned occasion which jobs ran depends on timing, so its end record is checked against consistency rules, and detections within an occasion are compared as a set. |
 | bng_ratrec's mutants not in CI | M19 survives `make test-top`: it delays job acceptance by one cycle, which stays within E/8 + 16, and both waivers are used by core rows. It needs a new test or a proof. The two bng_rntirec rows wait for that unit. |
 | First rate-recovery job of an occasion | Within E/8 + 16 (266 cycles at E = 2,048), but the K map of the core needs 41 cycles from load start, so short N = 512 jobs can wait a few cycles for it. |
 | CI time | About 8 minutes for lint, test and elab on a clean clone, and the mutant runs add about half an hour, against the aim of ten minutes. Most of it is Verilator building the top level. |
