@@ -93,6 +93,6 @@ A      E      step cycles    selection rounds    decode cycles
 140    2048   462            164                 983
 =====  =====  =============  ==================  ==============
 
-Each information bit costs its step and three cycles of selection. The plan's
+Each information bit costs its step and three cycles of selection. The budget's
 figure of 500 cycles a decode assumes the fast leaves and two-cycle selection
 rounds, and neither is built yet.

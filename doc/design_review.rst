@@ -114,7 +114,7 @@ that covers the finding and says whether it runs today.
 2. Second Review
 ================
 
-A second reading of the plan found the cases below. Each names the fix taken
+A second reading of the architecture found the cases below. Each names the fix taken
 and the test that covers it.
 
 .. list-table:: Second review

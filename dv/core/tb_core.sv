@@ -668,7 +668,7 @@ module tb_core;
 
     $display("core-cycles: FAST_LEAVES = %0d", FAST_LEAVES);
     if (!FAST_LEAVES) begin
-      $display("core-cycles: fast leaves are off, so decodes take longer than the 500-cycle plan");
+      $display("core-cycles: fast leaves are off, so decodes take longer than the 500-cycle budget");
     end
     $display(
         "core-cycles:   A     E    N  load_done>result  decode(busy)  start-to-start  model step cycles  model rounds");

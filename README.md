@@ -116,7 +116,7 @@ The figures below were measured in this tree by the make target named.
 | fixed-point model to double model at 1% BLER     | `make bler` (model)     | 0.011 to 0.067 dB over the nine cases, target 0.25 dB      |
 | false alarms, A = 140 and A = 40, 4 RNTIs        | `make far` (model)      | 0 in 200,000 each, limit 2                                  |
 | RTL core against the fixed-point model           | `make test`             | bit exact on every decode of every test                     |
-| decode cycles, N = 512, A = 40 / 100 / 140       | `make core-cycles`      | 449 / 785 / 983, plan 500 with fast leaves                  |
+| decode cycles, N = 512, A = 40 / 100 / 140       | `make core-cycles`      | 449 / 785 / 983, budget 500 with fast leaves                |
 | rate recovery per job                            | `make test-ratrec-cycles` | within E/8 + 16 for every case, e.g. 266 at E = 2,048     |
 | occasion of 48 failing N = 512 decodes, 1 core   | `make test-top-latency` | 31,085 cycles, target 13,000 (missed)                       |
 | RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (estimate, not the full count) |
@@ -131,11 +131,11 @@ a weakness found by a test or by reasoning.
 | Item | Reason |
 |------|--------|
 | Occasion latency 31,085 cycles against 13,000 (`make test-top-latency`) | One core, RATE0 and single-bit leaves only, and selection rounds of three cycles. The fast leaves and the second core come next. |
-| Decode cycles 983 at N = 512, A = 140, against the plan's 500 (`make core-cycles`) | Fast leaves not built. Selection rounds take three cycles, so even with the fast leaves the estimate is about 600; two-cycle rounds need the next candidates formed in the broadcast cycle. |
+| Decode cycles 983 at N = 512, A = 140, against the budget of 500 (`make core-cycles`) | Fast leaves not built. Selection rounds take three cycles, so even with the fast leaves the estimate is about 600; two-cycle rounds need the next candidates formed in the broadcast cycle. |
 | REP, RATE1 and SPC leaves not built | FAST_LEAVES is 0. The model and the core testbench run with either value; the RTL stops at elaboration with 1. DR4 is untested until then. |
 | Second core not built | bng_sched, bng_dma and bng_top take NumCores = 2, and the top-level tests pass with two cores, but the ue build ships one. |
 | Scan build not built | No bng_rntirec, no scan enumerator, no file list. Its registers are refused with PSLVERR in the ue build. |
-| Core area above the plan | Pre-layout estimates: bng_crc about 97,000 cells (32 parallel syndrome columns per slot and a copy of the K map in the result register) and the lanes about 150,000, against the plan's 150,000 for a whole core. |
+| Core area above its budget | Pre-layout estimates: bng_crc about 97,000 cells (32 parallel syndrome columns per slot and a copy of the K map in the result register) and the lanes about 150,000, against a budget of 150,000 for a whole core. |
 | Timing not closed | Only pre-layout checks of single units were run: the selection network fits (1,144 ps for its first stage), rate recovery has +0.5 ps after repair, and the walk controller's label lookup shows -180 ps from one unbuffered net. Lanes, leaves and list were not timed, nor the register read mux, the watermark compare, or the scheduler's start path from TVALID into about 1,000 flop enables. No `make synth` or `make pnr` yet. |
 | Full RTL counts of `make bler` and `make far` not run | About 2 h 50 min and 1 h 20 min on this machine. Reduced counts were run, see above. The RTL column uses the testbench's RNTI tables, which differ from the model run's extra RNTIs. |
 | Coverage and formal runs not in place | They join CI once every unit runs at the top level. |
