@@ -142,4 +142,4 @@ a weakness found by a test or by reasoning.
 | Top-level checks by rule | In an abandoned occasion which jobs ran depends on timing, so its end record is checked against consistency rules, and detections within an occasion are compared as a set. |
 | bng_ratrec's mutants not in CI | M19 survives `make test-top`: it delays job acceptance by one cycle, which stays within E/8 + 16, and both waivers are used by core rows. It needs a new test or a proof. The two bng_rntirec rows wait for that unit. |
 | First rate-recovery job of an occasion | Within E/8 + 16 (266 cycles at E = 2,048), but the K map of the core needs 41 cycles from load start, so short N = 512 jobs can wait a few cycles for it. |
-| CI time | About 8 minutes for lint, test and elab on a clean clone, and the mutant runs add about half an hour, against the aim of ten minutes. Most of it is Verilator building the top level. |
+| CI time | About 22 minutes on a clean clone here, 8 for lint, test and elab and 15 for the mutant runs, against the aim of ten minutes. Most of it is Verilator building the top level. |
