@@ -206,6 +206,21 @@ module tb_ratrec;
     if (e < a + CRC_LEN) e = a + CRC_LEN;
   endfunction
 
+  // Random codes for a number of fills, a list of (A, E) per fill
+  function automatic void random_codes(int fills, int per_fill, ref int codes[$][$][2]);
+    codes.delete();
+    for (int f = 0; f < fills; f++) begin
+      int list[$][2];
+      for (int i = 0; i < per_fill; i++) begin
+        int a;
+        int e;
+        random_code(a, e);
+        list.push_back('{a, e});
+      end
+      codes.push_back(list);
+    end
+  endfunction
+
   // ==========================================================================
   // Stream source
   // ==========================================================================
@@ -548,16 +563,7 @@ module tb_ratrec;
 
   task automatic test_random();
     int codes[$][$][2];
-    for (int f = 0; f < 6; f++) begin
-      int list[$][2];
-      for (int i = 0; i < 12; i++) begin
-        int a;
-        int e;
-        random_code(a, e);
-        list.push_back('{a, e});
-      end
-      codes.push_back(list);
-    end
+    random_codes(6, 12, codes);
     gap_percent     = 20;
     job_gap_percent = 30;
     run_occasions(6, codes, -1);
@@ -780,16 +786,7 @@ module tb_ratrec;
     for (int round = 0; round < 4; round++) begin
       int codes[$][$][2];
       int previous;
-      for (int f = 0; f < 3; f++) begin
-        int list[$][2];
-        for (int i = 0; i < 10; i++) begin
-          int a;
-          int e;
-          random_code(a, e);
-          list.push_back('{a, e});
-        end
-        codes.push_back(list);
-      end
+      random_codes(3, 10, codes);
       gap_percent     = 10;
       job_gap_percent = 10;
       fork
