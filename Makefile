@@ -76,20 +76,7 @@ test: variant-check
 	    fail=$$((fail + 1)); echo "test: $$test FAILED"; \
 	  fi; \
 	done; \
-	known=0; \
-	for test in $(KNOWN_FAILING); do \
-	  if out=$$($(MAKE) --no-print-directory $$test 2>&1); then \
-	    echo "$$out"; \
-	    if echo "$$out" | grep -q '^verdict: PASS'; then \
-	      echo "test: $$test passes now, take it off the known issues"; \
-	    else \
-	      known=$$((known + 1)); echo "test: $$test fails, known issue"; \
-	    fi; \
-	  else \
-	    echo "$$out"; fail=$$((fail + 1)); echo "test: $$test gave no verdict"; \
-	  fi; \
-	done; \
-	echo "test: $$pass passed, $$known known failing, $$fail failed"; \
+	echo "test: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
 test-tables:
@@ -126,6 +113,3 @@ include dv/mutants/mutants.mk
 
 TESTS += test-core test-list-sort test-ratrec test-ratrec-cycles test-top
 
-# Tests that fail today, each listed in the README's known issues. They run in
-# make test and are reported, and fail it only when they give no verdict.
-KNOWN_FAILING :=
