@@ -326,6 +326,15 @@ result_o           out  core_result_t
 result_ready_i     in   section 7
 =================  ===  ===================================================
 
+bng_crc may apply a leaf's information bits some cycles after leaf_valid_i,
+behind a short queue that keeps leaves and selection broadcasts in their
+order, so its checks lag the walk by a bounded number of cycles. all_flagged_o
+may then come with flag_valid_o at any time during a decode, and bng_sc ends
+the walk when it sees it. Selections made by the walk after the leaf that
+flagged every path have no effect on the result. The early flag of the result
+is bng_crc's own finding that every active path was flagged at the end of some
+leaf, so it is the same whether the walk stopped early or not.
+
 bng_sc holds dec_end_i (and early_i) high until final_wait_o is low, and at
 least four cycles. final_wait_o is low only in the cycle the result is latched,
 after a three-cycle ranking of the final metrics and once the result register is
@@ -368,8 +377,19 @@ busy_o                out      a decode is in progress
 ====================  =======  ==============================================
 
 bng_list has the mirror ports, plus metrics_o, active_o and the trace outputs
-of bng_core, which are registered one cycle after the broadcast. A list
-operation is accepted, its broadcast follows two cycles later, and the next
-operation can be accepted in the cycle after the broadcast, so a selection
-round takes three cycles. leaf_o.last is not set when the final leaf is RATE0,
+of bng_core, which are registered one cycle after the broadcast. A SELECT
+operation is accepted, and its broadcast follows two cycles later.
+
+A list operation is either unchained or chained (list_req_t.chain). An
+unchained operation gives slot p its deltas in entry p and is accepted only
+while no selection round is in flight, which is from the cycle after a
+broadcast on. A chained operation is a SELECT whose deltas are given per
+source candidate of the round in flight: survivor i of that round, with parent
+p and choice c, takes entry 2p + c as its own deltas. bng_list accepts a
+chained operation only in the broadcast cycle of the round it follows, and
+forms its candidates from the survivors' metrics in that cycle. Rounds that
+are chained to each other therefore issue every second cycle. A chained
+operation that is not valid by the broadcast cycle must wait and be offered
+again unchained, in the new slot order. Entries that no candidate uses are
+zero. leaf_o.last is not set when the final leaf is RATE0,
 and bng_crc takes the end of the decode from dec_end_i.

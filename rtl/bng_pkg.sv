@@ -211,10 +211,14 @@ package bng_pkg;
     LIST_OP_SELECT = 2'd1   // two candidates per active path, select L
   } list_op_e;
 
+  // An unchained request gives slot p its deltas in entry p. A chained
+  // request gives them in entry 2p + c, the source candidate of the round in
+  // flight, and is taken in that round's broadcast cycle.
   typedef struct packed {
-    list_op_e                     op;
-    logic [L-1:0][METRIC_W-1:0]   delta0;  // choice 0: bit 0 or unflipped
-    logic [L-1:0][METRIC_W-1:0]   delta1;  // choice 1: bit 1 or flipped
+    list_op_e                       op;
+    logic                           chain;
+    logic [2*L-1:0][METRIC_W-1:0]   delta0;  // choice 0: bit 0 or unflipped
+    logic [2*L-1:0][METRIC_W-1:0]   delta1;  // choice 1: bit 1 or flipped
   } list_req_t;
 
   // Survivor-to-parent map, broadcast in the cycle it takes effect
