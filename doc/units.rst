@@ -127,6 +127,12 @@ rr_reading_i[1:0] rr>sch     rate recovery holds a job that reads the
 rr_idle_i         rr>sch     no job accepted and unfinished
 ================  =========  ============================================
 
+Rate recovery holds one job in code set-up besides the job it reads from the
+CCE store. A job offered while set-up is occupied is accepted in the cycle the
+job ahead of it starts reading the store, which is two cycles before that
+job's load_start_o, so set-up of the next job always overlaps the current
+read.
+
 The scheduler holds a credit count per core, two at reset, one per free channel
 buffer. It decrements the count when it issues a job for that core and
 increments it on the core's chan_release_o. A job is issued for a core only

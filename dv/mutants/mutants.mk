@@ -65,19 +65,19 @@ MUTANT_RUN_bng_list    := yes
 MUTANT_RUN_bng_crc     := yes
 MUTANT_RUN_bng_core    := yes
 MUTANT_RUN_bng_ingress := yes
-MUTANT_RUN_bng_ratrec  := no
+MUTANT_RUN_bng_ratrec  := yes
 MUTANT_RUN_bng_sched   := yes
 MUTANT_RUN_bng_regs    := yes
 MUTANT_RUN_bng_dma     := yes
 MUTANT_RUN_bng_rntirec := no
 
-MUTANT_WHY_bng_ratrec  := M19 survives: it delays job acceptance by one cycle, still within E/8 + 16, and needs a new test or a proof
 MUTANT_WHY_bng_rntirec := the unit is not written yet
-export MUTANT_WHY_bng_ratrec MUTANT_WHY_bng_rntirec
+export MUTANT_WHY_bng_rntirec
 
 # Build step of each test, as a target inside a copy built with BUILD=build
 MUTANT_STEPS := test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
                 test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN)) \
+                test-ratrec-cycles=$(patsubst $(BUILD)/%,build/%,$(RATREC_BIN)) \
                 test-top=test-top-build
 
 # ----------------------------------------------------------------------------

@@ -614,7 +614,8 @@ module tb_ratrec;
 
   // Back-to-back identical codes. The steady interval between load_done
   // pulses and the first job's latency from acceptance to load_done must
-  // both stay within E/8 + 16.
+  // both stay within E/8 + 16, and a waiting job is taken at its set-up
+  // hand-off.
   task automatic test_cycles();
     int cases[$][2];
     int misses = 0;
@@ -657,6 +658,14 @@ module tb_ratrec;
       interval = 0;
       for (int i = first + 2; i < next_id; i++) begin
         if (jobs[i].done - jobs[i-1].done > interval) interval = jobs[i].done - jobs[i-1].done;
+      end
+      // Each job after the first waits in set-up and is taken two cycles
+      // before its predecessor's load_start. accepted is one cycle early.
+      for (int i = first + 1; i < next_id; i++) begin
+        if (jobs[i].accepted + 1 != jobs[i-1].started - 2) begin
+          fail($sformatf("job %0d taken at %0d, expected two cycles before load_start %0d of job %0d",
+                         i, jobs[i].accepted + 1, jobs[i-1].started, i - 1));
+        end
       end
       rec     = jobs[first];
       latency = rec.done - rec.accepted;
