@@ -396,6 +396,8 @@ chained operation only in the broadcast cycle of the round it follows, and
 forms its candidates from the survivors' metrics in that cycle. Rounds that
 are chained to each other therefore issue every second cycle. A chained
 operation that is not valid by the broadcast cycle must wait and be offered
-again unchained, in the new slot order. Entries that no candidate uses are
-zero. leaf_o.last is not set when the final leaf is RATE0,
+again unchained, in the new slot order. In an unchained operation the entries
+of inactive slots are zero. In a chained operation the entries of inactive
+parents are zero, and the entries of candidates that do not survive are
+ignored. leaf_o.last is not set when the final leaf is RATE0,
 and bng_crc takes the end of the decode from dec_end_i.
