@@ -13,7 +13,6 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
-pkg=rtl/bng_pkg.sv
 
 unit=$1 default_test=$2 want_control=$3 want_data=$4 seed=$5
 shift 5
@@ -58,13 +57,6 @@ for spec in "$@"; do
   files+=("$file")
 done
 
-# FAST_LEAVES decides which of its generate branches the build elaborates
-fast_leaves=$(sed -n "s/.*localparam bit FAST_LEAVES *= *1'b\([01]\);.*/\1/p" "$pkg")
-if [[ $fast_leaves != [01] ]]; then
-  echo "draw: FAST_LEAVES not found in $pkg" >&2
-  exit 1
-fi
-
 # ----------------------------------------------------------------------------
 # Candidate lines and their faults
 # ----------------------------------------------------------------------------
@@ -78,7 +70,7 @@ fi
 # never takes: if (Build == BUILD_SCAN), if (FAST_LEAVES) while it is 0, and
 # the else branch of the opposite tests.
 candidates() {
-  awk -v file="$1" -v fast_leaves="$fast_leaves" '
+  awk -v file="$1" '
     function count_words(text, word,    n, i, c, parts) {
       n = split(text, parts, /[^A-Za-z0-9_]+/)
       c = 0
@@ -181,8 +173,6 @@ candidates() {
 
       scan_false = "Build == BUILD_SCAN|Build != BUILD_UE"
       scan_true = "Build == BUILD_UE|Build != BUILD_SCAN"
-      if (fast_leaves == 0) { scan_false = scan_false "|FAST_LEAVES"; scan_true = scan_true "|!FAST_LEAVES" }
-      else { scan_false = scan_false "|!FAST_LEAVES"; scan_true = scan_true "|FAST_LEAVES" }
       if (dead_depth < 0 && code ~ ("if \\((" scan_false ")\\) begin")) dead_depth = before_depth
       if (dead_depth < 0 && code ~ ("if \\((" scan_true ")\\) begin")) live_if_depth = before_depth
 
