@@ -55,16 +55,34 @@ slot reads an active copy and that no lane writes a stage being read.
 
 A RATE0 leaf reduces its LLRs 64 at a time and sends an ADD operation to
 bng_list one cycle after the last chunk, while the walk goes on. A single-bit
-leaf sends a SELECT operation. bng_list forms the 16 candidates
-metric[p] + delta_c[p], the two-stage network sorts them by (metric, index),
-and the survivors are broadcast two cycles after acceptance. The next operation
-is accepted in the cycle after the broadcast, so a selection round takes three
-cycles. Metrics are renormalized in the broadcast cycle.
+leaf sends a SELECT operation.
+
+bng_list forms two candidates for every active slot, at index 2p + c, and the
+two-stage network bng_list_sort orders them by (metric, index). The first stage
+compares every pair of the 16 candidates and registers the 120 outcomes. The
+second counts each candidate's rank from them and picks the survivor of each
+rank. The survivors are broadcast two cycles after acceptance, and the metrics
+are renormalized in the broadcast cycle.
+
+An unchained operation is accepted once no round is in flight, from the cycle
+after a broadcast, and slot p adds entry p of the deltas. A round that follows
+an unchained operation therefore takes three cycles. A chained SELECT is
+accepted in the broadcast cycle of the round it follows, and survivor i (parent
+p, choice c) adds entry 2p + c of the deltas to its metric as it leaves the
+network, before renormalization. Every candidate of the round is offset by the
+same amount, so the order and the renormalized metrics are those of the
+algorithm, and the subtract stays off the candidate path. Such a candidate is
+still the path's sum of penalties less earlier renormalizations, so it keeps
+within the bound of 65,024, and the RTL asserts the bound on every candidate.
+Chained rounds issue every second cycle. A chained operation offered before the
+broadcast cycle waits for it, and ready is low for a chained operation in any
+other cycle. The chain bit of an ADD is ignored.
 
 The partial sums hold 511 bits per slot. Stage j keeps the combined bits of the
 last finished left child of size 2^j. A leaf's x is combined upward in one
 cycle and written at its first left-child ancestor. The broadcast permutes the
-partial sums before the write.
+partial sums before the write. Both happen in the cycle they arrive, so the
+partial sums keep up with a broadcast in every cycle.
 
 5. CRC and Result
 =================

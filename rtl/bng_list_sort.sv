@@ -21,19 +21,26 @@ module bng_list_sort
   localparam int unsigned NumCand = 2 * L;
   localparam int unsigned RankW = LOG_L + 1;
   localparam int unsigned KeyW = METRIC_W + 1;
+  localparam int unsigned NumPairs = NumCand * (NumCand - 1) / 2;
 
   typedef logic [KeyW-1:0] key_t;
   typedef logic [RankW-1:0] rank_t;
 
+  // Bit of the pair (a, b), a < b, in row order
+  function automatic int unsigned pair(int unsigned a, int unsigned b);
+    return a * (2 * NumCand - a - 1) / 2 + (b - a - 1);
+  endfunction
+
   // ==========================================================================
-  // Stage 1: pairwise order and rank
+  // Stage 1: pairwise order
   // ==========================================================================
 
   // An invalid candidate gets the key {1, 0}, so it follows every valid one
-  // and invalid candidates keep index order among themselves.
-  key_t [NumCand-1:0] key;
-  logic [NumCand-1:0][NumCand-1:0] first;  // first[a][b]: a precedes b
-  rank_t [NumCand-1:0] rank;
+  // and invalid candidates keep index order among themselves. Only the
+  // order of a before b for a < b is kept, and the other half is its
+  // complement.
+  key_t [ NumCand-1:0] key;
+  logic [NumPairs-1:0] precedes;
 
   always_comb begin
     for (int i = 0; i < NumCand; i++) begin
@@ -42,30 +49,17 @@ module bng_list_sort
   end
 
   always_comb begin
-    first = '0;
     for (int a = 0; a < NumCand; a++) begin
       for (int b = a + 1; b < NumCand; b++) begin
-        first[a][b] = (key[a] <= key[b]);
-        first[b][a] = !first[a][b];
+        precedes[pair(a, b)] = (key[a] <= key[b]);
       end
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < NumCand; i++) begin
-      rank[i] = '0;
-      for (int j = 0; j < NumCand; j++) begin
-        if (j != i) begin
-          rank[i] = rank[i] + rank_t'(first[j][i]);
-        end
-      end
-    end
-  end
-
-  logic                  s1_valid_q;
-  rank_t   [NumCand-1:0] s1_rank_q;
-  metric_t [NumCand-1:0] s1_metric_q;
-  logic    [NumCand-1:0] s1_cand_valid_q;
+  logic                   s1_valid_q;
+  logic    [NumPairs-1:0] s1_precedes_q;
+  metric_t [ NumCand-1:0] s1_metric_q;
+  logic    [ NumCand-1:0] s1_cand_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,14 +70,30 @@ module bng_list_sort
   end
 
   always_ff @(posedge clk_i) begin
-    s1_rank_q       <= rank;
+    s1_precedes_q   <= precedes;
     s1_metric_q     <= cand_metric_i;
     s1_cand_valid_q <= cand_valid_i;
   end
 
   // ==========================================================================
-  // Stage 2: pick by rank
+  // Stage 2: rank and pick
   // ==========================================================================
+
+  // Rank i counts the candidates that precede candidate i
+  rank_t [NumCand-1:0] rank;
+
+  always_comb begin
+    for (int i = 0; i < NumCand; i++) begin
+      rank[i] = '0;
+      for (int j = 0; j < NumCand; j++) begin
+        if (j < i) begin
+          rank[i] = rank[i] + rank_t'(s1_precedes_q[pair(j, i)]);
+        end else if (j > i) begin
+          rank[i] = rank[i] + rank_t'(!s1_precedes_q[pair(i, j)]);
+        end
+      end
+    end
+  end
 
   logic    [L-1:0][NumCand-1:0] pick;
   metric_t [L-1:0]              pick_metric;
@@ -96,7 +106,7 @@ module bng_list_sort
       pick_src[k]    = '0;
       pick_valid[k]  = 1'b0;
       for (int i = 0; i < NumCand; i++) begin
-        pick[k][i] = (s1_rank_q[i] == rank_t'(k));
+        pick[k][i] = (rank[i] == rank_t'(k));
         pick_metric[k] |= pick[k][i] ? s1_metric_q[i] : '0;
         pick_src[k] |= pick[k][i] ? (LOG_L + 1)'(i) : '0;
         pick_valid[k] |= pick[k][i] & s1_cand_valid_q[i];
@@ -138,7 +148,7 @@ module bng_list_sort
   always_comb begin
     rank_seen = '0;
     for (int i = 0; i < NumCand; i++) begin
-      rank_seen[s1_rank_q[i]] = 1'b1;
+      rank_seen[rank[i]] = 1'b1;
     end
   end
 

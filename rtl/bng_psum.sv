@@ -42,33 +42,63 @@ module bng_psum
   // ==========================================================================
 
   // A finished leaf of size 2^leaf_log is combined up through every right
-  // child above it, and the result is stored at the first left child.
+  // child above it and stored at its first left-child ancestor. Bit i of
+  // stage s is leaf bit i mod 2^leaf_log xor stored bit i mod 2^(j-1) of
+  // stage j-1, for every leaf_log < j <= s with bit j-1 of i clear. The xor
+  // is taken flat, not level by level, to keep it short behind the broadcast
+  // permutation.
+  logic [TopStage:0] above_leaf;
+
+  always_comb begin
+    for (int unsigned j = 0; j <= TopStage; j++) begin
+      above_leaf[j] = (int'(leaf_log_i) < int'(j));
+    end
+  end
+
   for (genvar k = 0; k < L; k++) begin : gen_slot
+    logic [SLOT_W-1:0] source;
     logic [SumBits-1:0] inherited;
+    logic [LEAF_INFO_MAX-1:0] leaf_bits;
 
-    assign inherited = sel_valid_i ? sum_q[parent_i[k]] : sum_q[k];
+    // The broadcast selects the slot index rather than the 511 bits, so
+    // sel_valid_i drives three muxes per slot instead of the whole store.
+    assign source    = sel_valid_i ? parent_i[k] : SLOT_W'(k);
+    assign inherited = sum_q[source];
 
-    for (genvar j = 0; j <= TopStage; j++) begin : gen_level
-      logic [2**j-1:0] beta;
+    // Leaf bit i mod 2^leaf_log, repeated past the 32 bits of x_i
+    always_comb begin
+      for (int unsigned i = 0; i < LEAF_INFO_MAX; i++) begin
+        leaf_bits[i] = x_i[k][0];
+        for (int unsigned l = 1; l <= $clog2(LEAF_INFO_MAX); l++) begin
+          if (int'(leaf_log_i) >= int'(l)) begin
+            leaf_bits[i] = x_i[k][i%(2**l)];
+          end
+        end
+      end
+    end
 
-      for (genvar i = 0; i < 2 ** j; i++) begin : gen_bit
-        if (j == 0) begin : gen_leaf_only
-          assign beta[i] = x_i[k][i];
-        end else if (i < 2 ** (j - 1)) begin : gen_xor
-          assign beta[i] = (leaf_log_i == j) ? x_i[k][i%LEAF_INFO_MAX] : inherited[stage_base(
-              j-1
-          )+i] ^ gen_level[j-1].beta[i];
-        end else begin : gen_pass
-          assign beta[i] = (leaf_log_i == j) ? x_i[k][i%LEAF_INFO_MAX]
-                                             : gen_level[j-1].beta[i-2**(j-1)];
+    for (genvar s = 0; s <= TopStage; s++) begin : gen_stage
+      logic [2**s-1:0] beta;
+      logic [2**s-1:0][s:0] terms;
+
+      always_comb begin
+        for (int unsigned i = 0; i < 2 ** s; i++) begin
+          terms[i]    = '0;
+          terms[i][0] = leaf_bits[i%LEAF_INFO_MAX];
+          for (int unsigned j = 1; j <= s; j++) begin
+            if (((i >> (j - 1)) & 1) == 0) begin
+              terms[i][j] = above_leaf[j] & inherited[stage_base(j-1)+(i%(2**(j-1)))];
+            end
+          end
+          beta[i] = ^terms[i];
         end
       end
 
       assign sum_d[k][stage_base(
-          j
-      )+:2**j] = (we_i && (level_i == j)) ? beta : inherited[stage_base(
-          j
-      )+:2**j];
+          s
+      )+:2**s] = (we_i && (level_i == s)) ? beta : inherited[stage_base(
+          s
+      )+:2**s];
     end
   end
 

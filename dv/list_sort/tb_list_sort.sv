@@ -103,6 +103,7 @@ module tb_list_sort;
     PhaseFewValid,
     PhaseExtreme,
     PhaseFlags,
+    PhaseChained,
     PhaseCount
   } phase_e;
 
@@ -121,6 +122,7 @@ module tb_list_sort;
   logic   [L-1:0] parent_flag;
   longint         flagged_survivors;
   longint         flag_distinguishing;
+  longint         chained_sets;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -181,6 +183,57 @@ module tb_list_sort;
       end
     end
   end
+
+  // ==========================================================================
+  // L-smallest property
+  // ==========================================================================
+
+  // Checked on the candidates of two cycles earlier without sorting them:
+  // min(L, valid) survivors, each a distinct valid candidate with its own
+  // metric, in strict (metric, index) order, and no valid candidate left out
+  // that comes before the last survivor.
+  metric_t [NumCand-1:0] held_metric_q [Latency];
+  logic    [NumCand-1:0] held_valid_q  [Latency];
+
+  always_ff @(posedge clk) begin
+    held_metric_q[0] <= cand_metric;
+    held_valid_q[0]  <= cand_valid;
+    for (int d = 1; d < Latency; d++) begin
+      held_metric_q[d] <= held_metric_q[d-1];
+      held_valid_q[d]  <= held_valid_q[d-1];
+    end
+  end
+
+  function automatic bit l_smallest(metric_t [NumCand-1:0] metric, logic [NumCand-1:0] valid,
+                                    metric_t [L-1:0] out_metric, logic [L-1:0][SrcW-1:0] out_src,
+                                    logic [L-1:0] out_kept);
+    int valid_count = $countones(valid);
+    int kept = (valid_count < L) ? valid_count : L;
+    logic [NumCand-1:0] taken = '0;
+
+    for (int s = 0; s < L; s++) begin
+      if (out_kept[s] != (s < kept)) return 1'b0;
+      if (!out_kept[s]) continue;
+      if (!valid[out_src[s]] || taken[out_src[s]]) return 1'b0;
+      if (out_metric[s] != metric[out_src[s]]) return 1'b0;
+      if (s > 0 && {out_metric[s-1], out_src[s-1]} >= {out_metric[s], out_src[s]}) return 1'b0;
+      taken[out_src[s]] = 1'b1;
+    end
+    if (kept == 0) return 1'b1;
+    for (int i = 0; i < NumCand; i++) begin
+      if (valid[i] && !taken[i] &&
+          {metric[i], SrcW'(i)} < {out_metric[kept-1], out_src[kept-1]}) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  LSmallest :
+  assert property (@(posedge clk) disable iff (!rst_ni || !started) out_valid |-> l_smallest(
+      held_metric_q[Latency-1], held_valid_q[Latency-1], surv_metric, surv_src, surv_valid
+  ))
+  else fail("survivors are not the L smallest valid candidates");
 
   // ==========================================================================
   // Stimulus
@@ -304,6 +357,44 @@ module tb_list_sort;
   endfunction
 
   // ==========================================================================
+  // Chained rounds
+  // ==========================================================================
+
+  // Two interleaved chains give a new set every cycle, and each set is formed
+  // in the cycle its chain's survivors appear, from their metrics plus new
+  // deltas, as bng_list does for a chained request.
+  task automatic run_chained(int valid_percent);
+    metric_t [NumCand-1:0] metric;
+    logic [NumCand-1:0] valid;
+
+    phase = PhaseChained;
+    for (int v = 0; v < vectors_per_phase; v++) begin
+      @(posedge clk);
+      #1;
+      if (!rng.chance(valid_percent)) begin
+        drive_idle();
+        continue;
+      end
+      if (out_valid) begin
+        int base = 0;
+        if (surv_metric[0] > metric_t'(METRIC_BOUND - 2000)) base = int'(surv_metric[0]);
+        for (int p = 0; p < L; p++) begin
+          int penalty = rng.range(0, rng.chance(20) ? 1 : 127);
+          bit flipped = rng.chance(50);
+          metric[2*p]   = metric_t'(int'(surv_metric[p]) - base + (flipped ? penalty : 0));
+          metric[2*p+1] = metric_t'(int'(surv_metric[p]) - base + (flipped ? 0 : penalty));
+          valid[2*p]    = surv_valid[p];
+          valid[2*p+1]  = surv_valid[p];
+        end
+        chained_sets++;
+      end else begin
+        make_scl(metric, valid);
+      end
+      drive(metric, valid);
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -311,6 +402,10 @@ module tb_list_sort;
     metric_t [NumCand-1:0] metric;
     logic [NumCand-1:0] valid;
 
+    if (kind == PhaseChained) begin
+      run_chained(valid_percent);
+      return;
+    end
     phase = kind;
     for (int v = 0; v < vectors_per_phase; v++) begin
       @(posedge clk);
@@ -376,12 +471,14 @@ module tb_list_sort;
     for (int kind = 0; kind < PhaseCount; kind++) begin
       if (phase_compared[kind] == 0) fail($sformatf("phase %0d compared no output", kind));
     end
+    if (chained_sets == 0) fail("no candidate set was formed from the survivors of its cycle");
     if (flag_distinguishing == 0 || flagged_survivors == 0) begin
       fail("flag phase never separated a flag-aware selection from the reference");
     end
     $display(
         "tb_list_sort: %0d outputs compared, %0d flagged survivors, %0d flag vectors where pruning would differ",
         compared, flagged_survivors, flag_distinguishing);
+    $display("tb_list_sort: %0d sets formed from the survivors of their own cycle", chained_sets);
     $display("tb_list_sort: PASS seed %0d", seed);
     $finish;
   end
