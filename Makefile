@@ -106,10 +106,11 @@ clean:
 # ----------------------------------------------------------------------------
 
 include dv/core/core.mk
+include dv/crc/crc.mk
 include dv/list_sort/list_sort.mk
 include dv/ratrec/ratrec.mk
 include dv/top/top.mk
 include dv/mutants/mutants.mk
 
-TESTS += test-core test-list-sort test-ratrec test-ratrec-cycles test-top
+TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-top
 

@@ -20,12 +20,12 @@ section 10.
 2. Channel Buffers
 ==================
 
-Each buffer holds 512 channel LLRs, the frozen mask, the job descriptor, the
-node labels and the K map, all in flops. bng_crc_kmap builds the K map from
-load_start on, four pattern entries a cycle, so it is ready 42 cycles after
-load_start. bng_sc_label labels the job's own tree two cycles after load_done.
-The root is heap index 0 and node (d, j) has index 2^d - 1 + j. A buffer is
-ready at the later of load_done + 4 and load_start + 43.
+Each buffer holds 512 channel LLRs, the frozen mask, the job descriptor and the
+node labels, all in flops. bng_sc_label labels the job's own tree two cycles
+after load_done. The root is heap index 0 and node (d, j) has index
+2^d - 1 + j. A buffer is ready at load_done + 4. No per-job interleaver map is
+built, because the CRC unit walks the constant pattern itself (section 5.1),
+so a buffer is released when its result is latched.
 
 3. Tree Walk and Lanes
 ======================
@@ -88,14 +88,100 @@ partial sums keep up with a broadcast in every cycle.
 =================
 
 bng_crc keeps, per slot, the 24-bit syndrome, the 4-bit RNTI mask, the flag and
-164 decided bits, all permuted by the broadcast. A leaf's information bits (up
-to 32) update the syndrome in one cycle, and the CRC bits of the leaf are
-checked in the next, which is when all_flagged is reported. After the last
-leaf a three-cycle ranking finds the chosen slot and the margin, and the result
-register is latched in one cycle, which also releases the channel buffer. The
-payload is then read out through a copy of the K map, eight information bits a
-cycle, while the next decode runs, and the result is offered to the DMA 22
-cycles after the latch.
+the decided bits, and checks the information bits of each leaf a few cycles
+behind the walk. It is split into the table walk (bng_crc_table), the leaf
+queue (bng_crc_queue), the path state and checks (bng_crc_paths), and the final
+choice with the result register (bng_crc). The scan build adds bng_rntirec
+after the result register.
+
+5.1 Table Walk
+--------------
+
+Entry t of the 164-entry input-bit interleaver pattern holds a value P. A job
+with K information bits keeps the entries with P >= 164 - K, in table order,
+and its j-th kept entry gives PI(j) = P - 164 + K. The syndrome column of a
+payload bit is then x^(163 - P) mod g(x), and a CRC bit has index k = P - 140,
+so neither depends on K. The table walk therefore steps through the constant
+pattern in chunks of four entries, and the columns, CRC bit indices and
+pattern values of a chunk come from one constant table in bng_crc_pkg, built at
+elaboration from the pattern and the x^m table. The only per-job input is
+164 - K.
+
+A visit takes, in one cycle, the kept entries of the current chunk that are
+not yet taken, up to the bits left in the leaf being checked. The walk then
+moves to the next chunk that holds a kept entry, skipping the others at no
+cost. The kept entries of one leaf can be spread over several chunks, because
+each run of the pattern keeps only its tail. The table below gives the most
+visits a leaf with b information bits takes, over every K and every first bit.
+An assertion checks the bound on every leaf.
+
+==========  ======  ==========  ======  ==========  ======
+b           visits  b           visits  b           visits
+==========  ======  ==========  ======  ==========  ======
+1           1       9 to 12     6       21, 22      10
+2           2       13 to 15    7       23 to 26    11
+3, 4        3       16, 17      8       27 to 30    12
+5, 6        4       18 to 20    9       31, 32      13
+7, 8        5
+==========  ======  ==========  ======  ==========  ======
+
+5.2 Leaf Queue
+--------------
+
+The broadcasts that come between two leaves are composed into one parent map,
+which the later leaf carries, so the queue holds leaves only. A leaf is visited
+in the cycle it arrives when nothing waits ahead of it. Otherwise it is
+written into a queue of six entries of up to six bits per slot, and the leaf
+being visited keeps its remaining bits, up to 32 per slot, in a register of its
+own.
+
+The unit interface document (section 10.2) requires a leaf with b information
+bits to come at least 2 max(1, min(7, b)) cycles after the previous leaf. The
+visit bound above never exceeds that spacing, so the work left never exceeds
+13 visits. A leaf of seven or more bits comes at least 14 cycles after the
+previous one and always finds the queue empty, and at most six shorter leaves
+wait at once. The checks of a leaf therefore finish at most 13 cycles after
+its leaf_valid, and in the next cycle when the queue is empty and the leaf
+needs one visit. Assertions check the spacing, that the queue never overflows
+and that a waiting leaf fits its entry.
+
+5.3 Checks and Decided Bits
+---------------------------
+
+A visit is a two-stage pipeline. In the visit cycle the first visit of a leaf
+permutes the syndromes, masks, flags and decided bits by the leaf's parent
+map. The payload columns of the visit's bits are then added to the syndromes
+and the bits are written into the rows. In the next cycle the visit's CRC bits
+are checked against the updated syndromes and the masks and flags are updated.
+A check made after its own visit sees the same syndrome bit as one made at the
+end of the leaf, because the interleaver places every CRC bit after the
+payload bits it depends on (the algorithm document, section 10.3). When the
+last visit of a leaf has been checked, flag_valid is given, with all_flagged
+set when every slot active at that leaf is flagged. The finding is kept for the
+rest of the decode and gives the result's early flag.
+
+Bit p of a row holds the decided bit of the table entry with P = p, so payload
+bit i of a job is at p = i + 140 - A. A visit writes its bits at fixed
+positions selected by the chunk number, and no shifter is needed. A row holds
+140 bits in the ue build and 156 in the scan build, which also keeps CRC bits 8
+to 23 for the residue.
+
+5.4 Final Choice and Result
+---------------------------
+
+After the last leaf, and once every queued leaf has been checked, a
+three-cycle ranking finds the chosen slot and the margin. The result register
+is then latched in one cycle, which also releases the channel buffer. The
+payload is shifted down by 140 - A, 16, 4 or 1 bits a cycle, and the result is
+offered to the DMA at most 14 cycles after the latch (in the next cycle when
+A = 140). The next decode runs meanwhile.
+
+In the scan build bng_rntirec sits between the result register and the core's
+result port. It forms the recovered RNTI, whose bit 15 - t is CRC bit 8 + t of
+the chosen path XOR its syndrome bit 15 - t, and reports the decode when an
+unflagged path was chosen and the margin is at least the job's threshold. A
+result that is not reported carries margin, RNTI and payload of 0. The RNTI
+slot is always 0.
 
 6. Cycles
 =========

@@ -307,45 +307,62 @@ model's round trace, and synthesis removes them when left open.
 ------------------
 
 The ports below, besides clk_i and rst_ni, connect bng_crc to bng_sc,
-bng_list and bng_chanbuf.
+bng_list, bng_chanbuf and, in the scan build, bng_rntirec.
 
 =================  ===  ===================================================
 Port               Dir  Meaning
 =================  ===  ===================================================
 dec_start_i        in   decode starts, seed syndromes and masks from dec_job_i
 dec_job_i          in   core_job_t of the decode
-kmap_i             in   164 x INFO_W, PI(j) for the decode
 sel_valid_i        in   selection broadcast takes effect
 sel_i              in   sel_bcast_t
 leaf_valid_i       in   a leaf with information bits ended
 leaf_i             in   leaf_info_t
-flag_valid_o       out  one cycle after leaf_valid_i
-all_flagged_o      out  with flag_valid_o, every active slot is flagged
+flag_valid_o       out  the checks of one leaf are finished
+all_flagged_o      out  with flag_valid_o, every active slot was flagged at
+                        the end of some leaf of this decode
 dec_end_i          in   walk finished (normally or early), metrics final
 early_i            in   with dec_end_i, the walk ended early
 metrics_i          in   L metrics from bng_list
 active_i           in   active slots from bng_list
-final_wait_o       out  result register occupied, dec_end_i must wait
+final_wait_o       out  result not latched yet, dec_end_i must wait
 dec_release_o      out  result latched, channel buffer free
 result_valid_o     out  section 7
 result_o           out  core_result_t
+residue_o          out  crc_residue_t of the chosen path, valid with
+                        result_valid_o, 0 in the ue build
 result_ready_i     in   section 7
 =================  ===  ===================================================
 
-bng_crc may apply a leaf's information bits some cycles after leaf_valid_i,
-behind a short queue that keeps leaves and selection broadcasts in their
-order, so its checks lag the walk by a bounded number of cycles. all_flagged_o
-may then come with flag_valid_o at any time during a decode, and bng_sc ends
-the walk when it sees it. Selections made by the walk after the leaf that
-flagged every path have no effect on the result. The early flag of the result
-is bng_crc's own finding that every active path was flagged at the end of some
-leaf, so it is the same whether the walk stopped early or not.
+bng_crc checks a leaf's information bits some cycles after leaf_valid_i,
+behind a queue that keeps the leaves in their order. The broadcasts that come
+between two leaves are applied, in their order, before the later leaf's bits.
+flag_valid_o is given once for every leaf_valid_i, in leaf order, from one to
+13 cycles after it. It comes in the next cycle when no earlier leaf is
+still being checked and the leaf's bits fall in one chunk of the interleaver
+table, which always holds for a single-bit or REP leaf that finds bng_crc
+idle. all_flagged_o stays set for the rest of the decode once it is set, and
+bng_sc ends the walk when it sees it with flag_valid_o. Selections made by the
+walk after the leaf that flagged every path have no effect on the result. The
+early flag of the result is bng_crc's own finding that every active path was
+flagged at the end of some leaf, so it is the same whether the walk stopped
+early or not. early_i is only checked against that finding.
+
+The depth of the queue rests on the spacing of the leaves. A leaf with b
+information bits must come at least 2 max(1, min(7, b)) cycles after the
+previous leaf, and the first leaf at least two cycles after dec_start_i. The
+selection rounds give this spacing when leaf_valid_i comes with a leaf's last
+broadcast. Such a leaf has max(1, min(7, b)) rounds, each broadcast at least
+two cycles after the one before, and its first round needs LLRs that depend on
+the previous leaf. An assertion checks the spacing.
 
 bng_sc holds dec_end_i (and early_i) high until final_wait_o is low, and at
-least four cycles. final_wait_o is low only in the cycle the result is latched,
-after a three-cycle ranking of the final metrics and once the result register is
-free. A leaf comes at least two cycles after the previous leaf and after
-dec_start_i, and dec_start_i only when bng_crc is idle.
+least four cycles. final_wait_o is low only in the cycle the result is latched.
+That cycle comes after every queued leaf has been checked, after a three-cycle
+ranking of the final metrics, and once the result register is free. Every
+selection round belongs to a leaf with information bits, so no broadcast is
+left to apply after the last such leaf, which an assertion checks when no
+early termination was found. dec_start_i comes only when bng_crc is idle.
 
 10.3 bng_sc and bng_list Ports
 ------------------------------

@@ -25,6 +25,15 @@
   name : assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
     else $error("%m: %s failed", `"name`");
 
+// Property that holds while in reset, from the second clock edge on. A
+// simulation that starts in reset may see no reset edge, so flops only take
+// their reset values at the first clock edge.
+`define BNG_ASSERT_IN_RESET(name, prop) \
+  bit name``_armed_q = 1'b0; \
+  always @(posedge clk_i) name``_armed_q <= 1'b1; \
+  name : assert property (@(posedge clk_i) (name``_armed_q && !rst_ni) |-> (prop)) \
+    else $error("%m: %s failed", `"name`");
+
 // Signal is never X or Z out of reset
 `define BNG_ASSERT_KNOWN(name, sig) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(sig)) \
@@ -53,6 +62,7 @@
 
 `define BNG_ASSERT(name, prop)
 `define BNG_ASSERT_CLK(name, prop, clk, rst_n)
+`define BNG_ASSERT_IN_RESET(name, prop)
 `define BNG_ASSERT_KNOWN(name, sig)
 `define BNG_ASSERT_STABLE(name, valid, ready, payload)
 `define BNG_ASSERT_ONEHOT0(name, sig)

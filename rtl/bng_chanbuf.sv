@@ -21,14 +21,13 @@ module bng_chanbuf
     output logic                         chan_release_o,
 
     // Decode view
-    output logic                                     dec_ready_o,
-    input  logic                                     dec_start_i,
-    output llr_t        [     N_MAX-1:0]             dec_llr_o,
-    output logic        [     N_MAX-1:0]             dec_frozen_o,
-    output node_label_e [TREE_NODES-1:0]             dec_labels_o,
-    output core_job_t                                dec_job_o,
-    output logic        [     K_MAX-1:0][INFO_W-1:0] dec_kmap_o,
-    input  logic                                     dec_release_i
+    output logic                         dec_ready_o,
+    input  logic                         dec_start_i,
+    output llr_t        [     N_MAX-1:0] dec_llr_o,
+    output logic        [     N_MAX-1:0] dec_frozen_o,
+    output node_label_e [TREE_NODES-1:0] dec_labels_o,
+    output core_job_t                    dec_job_o,
+    input  logic                         dec_release_i
 );
 
   typedef enum logic [2:0] {
@@ -39,25 +38,22 @@ module bng_chanbuf
     BUF_DECODE = 3'd4
   } buf_state_e;
 
-  buf_state_e  [  NUM_BUFS-1:0]                        state_q;
-  logic                                                load_ptr_q;
-  logic                                                dec_ptr_q;
-  logic        [  NUM_BUFS-1:0]                        labels_done_q;
-  logic                                                label_buf_q;
-  logic                                                label_start_q;
-  logic                                                release_q;
-  logic                                                dec_busy;
+  buf_state_e  [  NUM_BUFS-1:0] state_q;
+  logic                         load_ptr_q;
+  logic                         dec_ptr_q;
+  logic        [  NUM_BUFS-1:0] labels_done_q;
+  logic                         label_buf_q;
+  logic                         label_start_q;
+  logic                         release_q;
+  logic                         dec_busy;
 
-  chan_word_t  [CHAN_WORDS-1:0]                        llr_q         [NUM_BUFS];
-  logic        [     N_MAX-1:0]                        frozen_q      [NUM_BUFS];
-  node_label_e [TREE_NODES-1:0]                        labels_q      [NUM_BUFS];
-  core_job_t                                           job_q         [NUM_BUFS];
+  chan_word_t  [CHAN_WORDS-1:0] llr_q         [NUM_BUFS];
+  logic        [     N_MAX-1:0] frozen_q      [NUM_BUFS];
+  node_label_e [TREE_NODES-1:0] labels_q      [NUM_BUFS];
+  core_job_t                    job_q         [NUM_BUFS];
 
-  logic        [  NUM_BUFS-1:0]                        kmap_done;
-  logic        [  NUM_BUFS-1:0][K_MAX-1:0][INFO_W-1:0] kmap;
-
-  logic                                                label_done;
-  node_label_e [TREE_NODES-1:0]                        label_out;
+  logic                         label_done;
+  node_label_e [TREE_NODES-1:0] label_out;
 
   // ==========================================================================
   // Buffer contents
@@ -82,19 +78,8 @@ module bng_chanbuf
   end
 
   // ==========================================================================
-  // Code set-up: K map per buffer, one labeler per core
+  // Node labels, one labeler per core
   // ==========================================================================
-
-  for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_kmap
-    bng_crc_kmap u_kmap (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .start_i(load_start_i && (load_ptr_q == 1'(b))),
-        .k_i    (load_job_i.code.k),
-        .done_o (kmap_done[b]),
-        .kmap_o (kmap[b])
-    );
-  end
 
   // The labeler reads the stored mask, which holds still until the buffer is
   // released, so its inputs stay stable from start to done.
@@ -141,7 +126,7 @@ module bng_chanbuf
       end
 
       for (int b = 0; b < NUM_BUFS; b++) begin
-        if (state_q[b] == BUF_SETUP && labels_done_q[b] && kmap_done[b]) begin
+        if (state_q[b] == BUF_SETUP && labels_done_q[b]) begin
           state_q[b] <= BUF_READY;
         end
       end
@@ -169,7 +154,6 @@ module bng_chanbuf
   assign dec_frozen_o   = frozen_q[dec_ptr_q];
   assign dec_labels_o   = labels_q[dec_ptr_q];
   assign dec_job_o      = job_q[dec_ptr_q];
-  assign dec_kmap_o     = kmap[dec_ptr_q];
 
   // ==========================================================================
   // Assertions

@@ -8,10 +8,13 @@
 rtl/bng_pkg.sv
 rtl/bng_tables_pkg.sv
 rtl/bng_crc_tables_pkg.sv
+rtl/bng_crc_pkg.sv
 
-// Channel buffers and code set-up
+// Wrappers
+rtl/bng_fifo.sv
+
+// Channel buffers and node labels
 rtl/bng_sc_label.sv
-rtl/bng_crc_kmap.sv
 rtl/bng_chanbuf.sv
 
 // Tree walk and datapath
@@ -26,7 +29,13 @@ rtl/bng_psum.sv
 rtl/bng_list.sv
 
 // Distributed CRC
+rtl/bng_crc_table.sv
+rtl/bng_crc_queue.sv
+rtl/bng_crc_paths.sv
 rtl/bng_crc.sv
+
+// Scan RNTI recovery, scan build only
+rtl/bng_rntirec.sv
 
 // Core
 rtl/bng_core.sv

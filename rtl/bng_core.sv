@@ -6,6 +6,7 @@
 
 module bng_core
   import bng_pkg::*;
+  import bng_crc_pkg::crc_residue_t;
 #(
     parameter build_e      Build  = BUILD_UE,
     parameter int unsigned CoreId = 0
@@ -48,7 +49,6 @@ module bng_core
   logic        [     N_MAX-1:0]                    dec_frozen;
   node_label_e [TREE_NODES-1:0]                    dec_labels;
   core_job_t                                       dec_job;
-  logic        [     K_MAX-1:0][       INFO_W-1:0] dec_kmap;
   logic                                            dec_release;
 
   logic                                            list_req_valid;
@@ -96,7 +96,6 @@ module bng_core
       .dec_frozen_o  (dec_frozen),
       .dec_labels_o  (dec_labels),
       .dec_job_o     (dec_job),
-      .dec_kmap_o    (dec_kmap),
       .dec_release_i (dec_release)
   );
 
@@ -166,6 +165,11 @@ module bng_core
   // Distributed CRC and result
   // ==========================================================================
 
+  logic         crc_result_valid;
+  core_result_t crc_result;
+  crc_residue_t crc_residue;
+  logic         crc_result_ready;
+
   bng_crc #(
       .Build(Build)
   ) u_crc (
@@ -173,7 +177,6 @@ module bng_core
       .rst_ni        (rst_ni),
       .dec_start_i   (dec_start),
       .dec_job_i     (dec_job),
-      .kmap_i        (dec_kmap),
       .sel_valid_i   (sel_valid),
       .sel_i         (sel),
       .leaf_valid_i  (leaf_valid),
@@ -186,10 +189,37 @@ module bng_core
       .active_i      (active),
       .final_wait_o  (final_wait),
       .dec_release_o (dec_release),
-      .result_valid_o(result_valid_o),
-      .result_o      (result_o),
-      .result_ready_i(result_ready_i)
+      .result_valid_o(crc_result_valid),
+      .result_o      (crc_result),
+      .residue_o     (crc_residue),
+      .result_ready_i(crc_result_ready)
   );
+
+  // ==========================================================================
+  // Scan RNTI recovery
+  // ==========================================================================
+
+  if (Build == BUILD_SCAN) begin : gen_scan
+    bng_rntirec u_rntirec (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .result_valid_i(crc_result_valid),
+        .result_i      (crc_result),
+        .residue_i     (crc_residue),
+        .result_ready_o(crc_result_ready),
+        .result_valid_o(result_valid_o),
+        .result_o      (result_o),
+        .result_ready_i(result_ready_i)
+    );
+  end else begin : gen_ue
+    // The ue build takes its RNTI from the mask, and the residue is zero
+    logic unused_residue;
+
+    assign result_valid_o   = crc_result_valid;
+    assign result_o         = crc_result;
+    assign crc_result_ready = result_ready_i;
+    assign unused_residue   = ^crc_residue;
+  end
 
   // The frozen mask is carried in the flat view for the fast leaves. The
   // tree walk reads the node labels alone.

@@ -6,9 +6,7 @@
 
 module bng_crc
   import bng_pkg::*;
-  import bng_crc_tables_pkg::CRC_BITS;
-  import bng_crc_tables_pkg::CRC_XM;
-  import bng_crc_tables_pkg::CRC_XM_SIZE;
+  import bng_crc_pkg::*;
   import bng_crc_tables_pkg::CRC_SEED;
   import bng_crc_tables_pkg::CRC_SEED_SIZE;
 #(
@@ -18,9 +16,8 @@ module bng_crc
     input logic rst_ni,
 
     // Decode set-up
-    input logic                              dec_start_i,
-    input core_job_t                         dec_job_i,
-    input logic      [K_MAX-1:0][INFO_W-1:0] kmap_i,
+    input logic      dec_start_i,
+    input core_job_t dec_job_i,
 
     // Selection and leaves
     input  logic       sel_valid_i,
@@ -41,54 +38,28 @@ module bng_crc
     // Result
     output logic         result_valid_o,
     output core_result_t result_o,
+    output crc_residue_t residue_o,
     input  logic         result_ready_i
 );
 
-  localparam int unsigned Window = LEAF_INFO_MAX;
-  localparam int unsigned CrcLow = 8;  // CRC bits checked against the syndrome
-  localparam int unsigned SbitW = $clog2(CRC_BITS);
-  localparam int unsigned ReadBits = 8;  // payload readout, information bits a cycle
-  localparam int unsigned ReadSteps = (K_MAX + ReadBits - 1) / ReadBits;  // 21
-  localparam int unsigned StepW = $clog2(ReadSteps + 1);
+  localparam int unsigned ShiftW = $clog2(A_MAX + 1);
 
-  typedef logic [INFO_W-1:0] info_t;
-  typedef logic [CRC_BITS-1:0] syndrome_t;
-  typedef logic [NUM_RNTI-1:0] rnti_mask_t;
-  typedef logic [K_MAX-1:0] row_t;
+  typedef logic [A_MAX-1:0] payload_t;
 
-  // Tables padded to the index range, so no read falls outside a table
-  localparam int unsigned TableSize = 1 << INFO_W;
+  // Seeds padded to the index range, so no read falls outside the table
+  localparam int unsigned SeedSlots = 1 << A_W;
 
-  typedef syndrome_t [TableSize-1:0] table_t;
+  typedef syndrome_t [SeedSlots-1:0] seed_table_t;
 
-  function automatic table_t pad_columns();
-    table_t padded = '0;
-    for (int m = 0; m < CRC_XM_SIZE; m++) begin
-      padded[m] = CRC_XM[m];
-    end
-    return padded;
-  endfunction
-
-  function automatic table_t pad_seeds();
-    table_t padded = '0;
+  function automatic seed_table_t pad_seeds();
+    seed_table_t padded = '0;
     for (int a = 0; a < CRC_SEED_SIZE; a++) begin
       padded[a] = CRC_SEED[a];
     end
     return padded;
   endfunction
 
-  localparam table_t Columns = pad_columns();
-  localparam table_t Seeds = pad_seeds();
-
-  // Per information bit of the window j0 to j0 + 31
-  typedef struct packed {
-    logic             payload;   // payload bit, adds its column
-    logic             crc_low;   // CRC bit 0 to 7
-    logic             crc_rnti;  // CRC bit 8 to 23, ue build
-    logic [SbitW-1:0] sbit;      // syndrome bit 23 - k
-    rnti_mask_t       rnti_bit;  // bit 23 - k of each RNTI
-    syndrome_t        column;    // x^(A + 23 - i) mod g(x)
-  } window_t;
+  localparam seed_table_t Seeds = pad_seeds();
 
   typedef enum logic [1:0] {
     FIN_IDLE   = 2'd0,
@@ -98,238 +69,140 @@ module bng_crc
   } fin_state_e;
 
   // ==========================================================================
-  // Information-bit window
+  // Leaves waiting for their checks
   // ==========================================================================
 
-  // The window follows j0 with two registers: the K map entries one cycle
-  // after j0 moves, and their columns and checks one cycle later. A leaf must
-  // therefore come at least two cycles after the previous leaf or the decode
-  // start, which the selection latency always gives.
-  info_t                j0_q;
-  info_t                j0_d;
-  info_t   [Window-1:0] pi_win_q;
-  window_t [Window-1:0] win_q;
+  logic                                       visit;
+  logic                                       first;
+  slot_map_t                                  parent;
+  logic      [          L-1:0]                visit_active;
+  logic      [LEAF_INFO_W-1:0]                count;
+  logic      [          L-1:0][CRC_LANES-1:0] source_u;
+  logic      [ LANE_CNT_W-1:0]                taken;
+  logic                                       queue_idle;
+  logic                                       pending;
 
-  info_t                code_a;
-  info_t                code_k;
-
-  assign code_a = info_t'(dec_job_i.job.a);
-  assign code_k = info_t'(dec_job_i.code.k);
-
-  logic [K_MAX*INFO_W-1:0] kmap_flat;
-  // Only the low Window entries of the shifted map are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [K_MAX*INFO_W-1:0] kmap_shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign kmap_flat    = kmap_i;
-  assign kmap_shifted = kmap_flat >> {j0_d, 3'b000};
-
-  always_ff @(posedge clk_i) begin
-    pi_win_q <= kmap_shifted[Window*INFO_W-1:0];
-  end
-
-  window_t [Window-1:0] win_d;
-
-  always_comb begin
-    for (int t = 0; t < Window; t++) begin
-      info_t exponent;
-      info_t crc_index;
-
-      exponent = code_a + info_t'(CRC_BITS - 1) - pi_win_q[t];
-      crc_index = pi_win_q[t] - code_a;
-
-      win_d[t] = '0;
-      win_d[t].payload = (pi_win_q[t] < code_a);
-      win_d[t].crc_low = !win_d[t].payload && (crc_index < info_t'(CrcLow));
-      win_d[t].crc_rnti = (Build == BUILD_UE) && !win_d[t].payload &&
-                          (crc_index >= info_t'(CrcLow)) && (crc_index < info_t'(CRC_BITS));
-      win_d[t].sbit = SbitW'(CRC_BITS - 1) - crc_index[SbitW-1:0];
-      for (int q = 0; q < NUM_RNTI; q++) begin
-        win_d[t].rnti_bit[q] = dec_job_i.job.rntis.value[q][win_d[t].sbit[3:0]];
-      end
-      if (win_d[t].payload) begin
-        win_d[t].column = Columns[exponent];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    win_q <= win_d;
-  end
+  bng_crc_queue u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dec_start_i (dec_start_i),
+      .sel_valid_i (sel_valid_i),
+      .sel_parent_i(sel_i.parent),
+      .sel_active_i(sel_i.active),
+      .leaf_valid_i(leaf_valid_i),
+      .leaf_count_i(leaf_i.count),
+      .leaf_u_i    (leaf_i.u),
+      .visit_o     (visit),
+      .first_o     (first),
+      .parent_o    (parent),
+      .active_o    (visit_active),
+      .count_o     (count),
+      .u_o         (source_u),
+      .taken_i     (taken),
+      .idle_o      (queue_idle),
+      .pending_o   (pending)
+  );
 
   // ==========================================================================
-  // Per-slot state
+  // Interleaver table in decoding order
   // ==========================================================================
 
-  syndrome_t  [L-1:0] syn_q;
-  rnti_mask_t [L-1:0] mask_q;
-  logic       [L-1:0] flag_q;
-  row_t       [L-1:0] row_q;
-  logic       [L-1:0] active_q;
+  logic      [   INFO_W-1:0]                 offset;
+  logic      [CRC_LANES-1:0]                 take;
+  logic      [CRC_LANES-1:0][LANE_CNT_W-2:0] rank;
+  crc_lane_t [CRC_LANES-1:0]                 lane;
+  logic      [  CHUNK_W-1:0]                 chunk;
 
-  // Survivor copy, applied before the leaf update of the same cycle
-  syndrome_t  [L-1:0] syn_perm;
-  row_t       [L-1:0] row_perm;
+  assign offset = INFO_W'(K_MAX) - dec_job_i.code.k;
+
+  bng_crc_table u_table (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (dec_start_i),
+      .offset_i(offset),
+      .visit_i (visit),
+      .count_i (count),
+      .take_o  (take),
+      .taken_o (taken),
+      .rank_o  (rank),
+      .lane_o  (lane),
+      .chunk_o (chunk)
+  );
+
+  // Lane w takes the leaf's next bit after the lanes below it
+  logic [L-1:0][CRC_LANES-1:0] lane_u;
 
   always_comb begin
     for (int s = 0; s < L; s++) begin
-      syn_perm[s] = sel_valid_i ? syn_q[sel_i.parent[s]] : syn_q[s];
-      row_perm[s] = sel_valid_i ? row_q[sel_i.parent[s]] : row_q[s];
-    end
-  end
-
-  // ==========================================================================
-  // Leaf update: syndrome and decided bits
-  // ==========================================================================
-
-  logic [Window-1:0] in_leaf;
-
-  always_comb begin
-    for (int t = 0; t < Window; t++) begin
-      in_leaf[t] = (LEAF_INFO_W'(t) < leaf_i.count);
-    end
-  end
-
-  syndrome_t [     L-1:0] syn_leaf;
-  row_t      [     L-1:0] row_leaf;
-  row_t                   write_mask;
-  logic      [Window-1:0] leaf_bits;
-
-  assign write_mask = row_t'(in_leaf) << j0_q;
-
-  always_comb begin
-    for (int s = 0; s < L; s++) begin
-      syn_leaf[s] = syn_perm[s];
-      for (int t = 0; t < Window; t++) begin
-        if (leaf_i.u[s][t] && in_leaf[t] && win_q[t].payload) begin
-          syn_leaf[s] ^= win_q[t].column;
-        end
+      for (int w = 0; w < CRC_LANES; w++) begin
+        lane_u[s][w] = source_u[s][rank[w]];
       end
-      leaf_bits   = leaf_i.u[s] & in_leaf;
-      row_leaf[s] = (row_perm[s] & ~write_mask) | (row_t'(leaf_bits) << j0_q);
-    end
-  end
-
-  always_comb begin
-    j0_d = j0_q;
-    if (dec_start_i) begin
-      j0_d = '0;
-    end else if (leaf_valid_i) begin
-      j0_d = j0_q + info_t'(leaf_i.count);
     end
   end
 
   // ==========================================================================
-  // CRC checks, the cycle after the leaf
+  // Path state and checks
   // ==========================================================================
 
-  logic                          check_q;
-  logic [Window-1:0]             check_in_leaf_q;
-  logic [     L-1:0][Window-1:0] check_u_q;
+  syndrome_t            seed;
+  logic                 last;
+  logic                 checking;
+  logic                 checked;
+  logic                 flagged_now;
+  logic         [L-1:0] flag;
+  logic         [L-1:0] fin_chosen_q;
+  rnti_mask_t           chosen_mask;
+  payload_t             chosen_row;
+  crc_residue_t         chosen_residue;
+
+  assign seed = Seeds[dec_job_i.job.a];
+  assign last = (LEAF_INFO_W'(taken) == count);
+
+  bng_crc_paths #(
+      .Build(Build)
+  ) u_paths (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (dec_start_i),
+      .seed_i          (seed),
+      .rntis_i         (dec_job_i.job.rntis),
+      .visit_i         (visit),
+      .first_i         (first),
+      .parent_i        (parent),
+      .last_i          (last),
+      .active_i        (visit_active),
+      .take_i          (take),
+      .lane_i          (lane),
+      .chunk_i         (chunk),
+      .u_i             (lane_u),
+      .checking_o      (checking),
+      .checked_o       (checked),
+      .all_flagged_o   (flagged_now),
+      .flag_o          (flag),
+      .chosen_i        (fin_chosen_q),
+      .chosen_mask_o   (chosen_mask),
+      .chosen_row_o    (chosen_row),
+      .chosen_residue_o(chosen_residue)
+  );
+
+  // Early termination is this unit's own finding, whether the walk saw it
+  // in time to stop or not
+  logic early_q;
+  logic drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_q <= 1'b0;
-    end else begin
-      check_q <= leaf_valid_i;
+      early_q <= 1'b0;
+    end else if (dec_start_i) begin
+      early_q <= 1'b0;
+    end else if (flagged_now) begin
+      early_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    check_in_leaf_q <= in_leaf;
-    for (int s = 0; s < L; s++) begin
-      check_u_q[s] <= leaf_i.u[s] & in_leaf;
-    end
-  end
-
-  function automatic logic syndrome_bit(syndrome_t syndrome, logic [SbitW-1:0] index);
-    logic [(1<<SbitW)-1:0] padded;
-    padded = (1 << SbitW)'(syndrome);
-    return padded[index];
-  endfunction
-
-  rnti_mask_t [L-1:0] mask_chk;
-  logic       [L-1:0] flag_chk;
-  logic               rnti_seen;
-
-  always_comb begin
-    rnti_seen = 1'b0;
-    for (int t = 0; t < Window; t++) begin
-      rnti_seen |= check_in_leaf_q[t] && win_q[t].crc_rnti;
-    end
-
-    for (int s = 0; s < L; s++) begin
-      logic       low_fail;
-      rnti_mask_t cleared;
-
-      low_fail = 1'b0;
-      cleared  = '0;
-      for (int t = 0; t < Window; t++) begin
-        logic differs;
-        differs = check_u_q[s][t] ^ syndrome_bit(syn_q[s], win_q[t].sbit);
-        if (check_in_leaf_q[t] && win_q[t].crc_low && differs) begin
-          low_fail = 1'b1;
-        end
-        if (check_in_leaf_q[t] && win_q[t].crc_rnti) begin
-          cleared |= {NUM_RNTI{differs}} ^ win_q[t].rnti_bit;
-        end
-      end
-
-      mask_chk[s] = mask_q[s];
-      flag_chk[s] = flag_q[s];
-      if (check_q) begin
-        mask_chk[s] = mask_q[s] & ~cleared;
-        flag_chk[s] = flag_q[s] || low_fail || (rnti_seen && mask_chk[s] == '0);
-      end
-    end
-  end
-
-  assign flag_valid_o  = check_q;
-  assign all_flagged_o = &(flag_chk | ~active_q);
-
-  // ==========================================================================
-  // Slot registers
-  // ==========================================================================
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < L; s++) begin
-      if (dec_start_i) begin
-        syn_q[s] <= Seeds[code_a];
-        row_q[s] <= '0;
-      end else if (leaf_valid_i) begin
-        syn_q[s] <= syn_leaf[s];
-        row_q[s] <= row_leaf[s];
-      end else if (sel_valid_i) begin
-        syn_q[s] <= syn_perm[s];
-        row_q[s] <= row_perm[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      j0_q     <= '0;
-      mask_q   <= '0;
-      flag_q   <= '0;
-      active_q <= '0;
-    end else begin
-      j0_q <= j0_d;
-      if (dec_start_i) begin
-        mask_q   <= {L{dec_job_i.job.rntis.valid}};
-        flag_q   <= '0;
-        active_q <= L'(1);
-      end else begin
-        for (int s = 0; s < L; s++) begin
-          mask_q[s] <= sel_valid_i ? mask_chk[sel_i.parent[s]] : mask_chk[s];
-          flag_q[s] <= sel_valid_i ? flag_chk[sel_i.parent[s]] : flag_chk[s];
-        end
-        if (sel_valid_i) begin
-          active_q <= sel_i.active;
-        end
-      end
-    end
-  end
+  assign flag_valid_o  = checked;
+  assign all_flagged_o = flagged_now || early_q;
+  assign drained       = queue_idle && !checking;
 
   // ==========================================================================
   // Final choice
@@ -340,7 +213,6 @@ module bng_crc
   logic       [L-1:0]        fin_active_q;
   logic       [L-1:0]        fin_eligible_q;
   logic                      fin_early_q;
-  logic       [L-1:0]        fin_chosen_q;
   logic                      fin_detected_q;
   logic       [L-1:0][L-1:0] fin_precedes_q;
   margin_t                   fin_margin_q;
@@ -354,12 +226,9 @@ module bng_crc
   always_comb begin
     precedes = '0;
     for (int a = 0; a < L; a++) begin
-      for (int b = 0; b < L; b++) begin
-        if (a < b) begin
-          precedes[a][b] = (fin_metric_q[a] <= fin_metric_q[b]);
-        end else if (a > b) begin
-          precedes[a][b] = (fin_metric_q[a] < fin_metric_q[b]);
-        end
+      for (int b = a + 1; b < L; b++) begin
+        precedes[a][b] = (fin_metric_q[a] <= fin_metric_q[b]);
+        precedes[b][a] = !precedes[a][b];
       end
     end
 
@@ -406,13 +275,14 @@ module bng_crc
     end
   end
 
+  // Ranking waits until every queued leaf has been checked
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fin_state_q <= FIN_IDLE;
     end else begin
       case (fin_state_q)
         FIN_IDLE: begin
-          if (dec_end_i && !check_q && !leaf_valid_i) begin
+          if (dec_end_i && drained && !leaf_valid_i) begin
             fin_state_q <= FIN_RANK;
           end
         end
@@ -432,8 +302,9 @@ module bng_crc
     if (fin_state_q == FIN_IDLE) begin
       fin_metric_q   <= metrics_i;
       fin_active_q   <= active_i;
-      fin_eligible_q <= early_i ? '0 : (active_i & ~flag_q);
-      fin_early_q    <= early_i;
+      fin_eligible_q <= early_q ? '0 : (active_i & ~flag);
+      fin_early_q    <= early_q;
+      fin_chosen_q   <= '0;
     end
 
     if (fin_state_q == FIN_RANK) begin
@@ -455,55 +326,27 @@ module bng_crc
   // Result register and payload readout
   // ==========================================================================
 
-  // The chosen row and the K map are copied at the latch, because the channel
-  // buffer that holds the map is released in the same cycle.
-  job_t                    res_job_q;
-  logic                    res_detected_q;
-  logic                    res_early_q;
-  logic       [       1:0] res_rnti_slot_q;
-  logic       [RNTI_W-1:0] res_rnti_q;
-  margin_t                 res_margin_q;
-  info_t                   res_k_q;
-  logic       [ A_MAX-1:0] payload_q;
-  row_t                    read_row_q;
-  info_t      [ K_MAX-1:0] read_map_q;
-  logic       [ StepW-1:0] read_step_q;
-  logic                    reading_q;
-  logic                    result_valid_q;
+  // The chosen row holds payload bit i at i + 140 - A and is shifted down
+  // by 16, 4 or 1 a cycle, in at most 13 cycles
+  job_t                      res_job_q;
+  logic                      res_detected_q;
+  logic                      res_early_q;
+  logic         [       1:0] res_rnti_slot_q;
+  logic         [RNTI_W-1:0] res_rnti_q;
+  margin_t                   res_margin_q;
+  crc_residue_t              res_residue_q;
+  payload_t                  payload_q;
+  logic         [ShiftW-1:0] shift_q;
+  logic                      reading_q;
+  logic                      result_valid_q;
 
-  row_t                    chosen_row;
-  rnti_mask_t              chosen_mask;
-  logic       [       1:0] rnti_slot;
+  logic         [       1:0] rnti_slot;
 
   always_comb begin
-    chosen_row  = '0;
-    chosen_mask = '0;
-    for (int s = 0; s < L; s++) begin
-      chosen_row |= fin_chosen_q[s] ? row_q[s] : '0;
-      chosen_mask |= fin_chosen_q[s] ? mask_q[s] : '0;
-    end
-
     rnti_slot = '0;
     for (int q = NUM_RNTI - 1; q >= 0; q--) begin
       if (chosen_mask[q]) begin
         rnti_slot = 2'(q);
-      end
-    end
-  end
-
-  logic [A_MAX-1:0] read_hit;
-
-  always_comb begin
-    int read_base;
-
-    read_base = int'(read_step_q) * ReadBits;
-    read_hit  = '0;
-    for (int b = 0; b < ReadBits; b++) begin
-      if (read_row_q[b] && read_map_q[b] < info_t'(res_job_q.a) && (read_base + b) < int'(res_k_q))
-      begin
-        for (int i = 0; i < A_MAX; i++) begin
-          read_hit[i] |= (read_map_q[b] == info_t'(i));
-        end
       end
     end
   end
@@ -513,10 +356,9 @@ module bng_crc
       res_job_q       <= dec_job_i.job;
       res_detected_q  <= fin_detected_q;
       res_early_q     <= fin_early_q;
-      res_k_q         <= code_k;
-      read_row_q      <= chosen_row;
-      read_map_q      <= kmap_i;
-      payload_q       <= '0;
+      res_residue_q   <= chosen_residue;
+      payload_q       <= chosen_row;
+      shift_q         <= ShiftW'(A_MAX) - dec_job_i.job.a;
       res_rnti_slot_q <= '0;
       res_rnti_q      <= '0;
       res_margin_q    <= '0;
@@ -528,9 +370,16 @@ module bng_crc
         end
       end
     end else if (reading_q) begin
-      read_row_q <= read_row_q >> ReadBits;
-      read_map_q <= read_map_q >> (ReadBits * INFO_W);
-      payload_q  <= payload_q | read_hit;
+      if (shift_q >= ShiftW'(16)) begin
+        payload_q <= payload_q >> 16;
+        shift_q   <= shift_q - ShiftW'(16);
+      end else if (shift_q >= ShiftW'(4)) begin
+        payload_q <= payload_q >> 4;
+        shift_q   <= shift_q - ShiftW'(4);
+      end else if (shift_q != '0) begin
+        payload_q <= payload_q >> 1;
+        shift_q   <= shift_q - 1'b1;
+      end
     end
   end
 
@@ -538,16 +387,13 @@ module bng_crc
     if (!rst_ni) begin
       result_busy_q  <= 1'b0;
       reading_q      <= 1'b0;
-      read_step_q    <= '0;
       result_valid_q <= 1'b0;
     end else begin
       if (latch) begin
         result_busy_q <= 1'b1;
         reading_q     <= 1'b1;
-        read_step_q   <= '0;
       end else if (reading_q) begin
-        read_step_q <= read_step_q + 1'b1;
-        if (read_step_q == StepW'(ReadSteps - 1)) begin
+        if (shift_q == '0) begin
           reading_q      <= 1'b0;
           result_valid_q <= 1'b1;
         end
@@ -570,6 +416,7 @@ module bng_crc
   end
 
   assign result_valid_o = result_valid_q;
+  assign residue_o      = res_residue_q;
 
   // The CRC state follows the parent map only. The choice bits arrive again as
   // u in leaf_info_t, and the decode end comes on dec_end_i.
@@ -581,25 +428,85 @@ module bng_crc
   // Assertions
   // ==========================================================================
 
+  // Visits of one leaf against the bound the queue depth rests on
+`ifdef BNG_ASSERT_ON
+  localparam int unsigned VisitW = 4;
+
+  typedef logic [LEAF_INFO_MAX:0][VisitW-1:0] visit_bound_t;
+
+  localparam visit_bound_t VisitBound = {
+    4'd13,
+    4'd13,
+    4'd12,
+    4'd12,
+    4'd12,
+    4'd12,
+    4'd11,
+    4'd11,
+    4'd11,
+    4'd11,
+    4'd10,
+    4'd10,
+    4'd9,
+    4'd9,
+    4'd9,
+    4'd8,
+    4'd8,
+    4'd7,
+    4'd7,
+    4'd7,
+    4'd6,
+    4'd6,
+    4'd6,
+    4'd6,
+    4'd5,
+    4'd5,
+    4'd4,
+    4'd4,
+    4'd3,
+    4'd3,
+    4'd2,
+    4'd1,
+    4'd0
+  };
+
+  logic [     VisitW-1:0] visits_q;
+  logic [LEAF_INFO_W-1:0] leaf_bits_q;
+  logic [     VisitW-1:0] visits;
+  logic [LEAF_INFO_W-1:0] leaf_bits;
+
+  assign visits    = first ? VisitW'(1) : visits_q + 1'b1;
+  assign leaf_bits = first ? count : leaf_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visits_q    <= '0;
+      leaf_bits_q <= '0;
+    end else if (visit) begin
+      visits_q    <= visits;
+      leaf_bits_q <= leaf_bits;
+    end
+  end
+
+  `BNG_ASSERT(LeafVisitsBounded, visit && last |-> visits <= VisitBound[leaf_bits])
+`endif
+
   `BNG_ASSERT_KNOWN(DecStartKnown, dec_start_i)
-  `BNG_ASSERT_KNOWN(SelValidKnown, sel_valid_i)
-  `BNG_ASSERT_KNOWN(LeafValidKnown, leaf_valid_i)
   `BNG_ASSERT_KNOWN(DecEndKnown, dec_end_i)
   `BNG_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `BNG_ASSERT_STABLE(ResultHeld, result_valid_o, result_ready_i, result_o)
-  `BNG_ASSERT(LeafCountInRange, leaf_valid_i |-> leaf_i.count <= LEAF_INFO_W'(LEAF_INFO_MAX))
-  `BNG_ASSERT(LeafWithinK, leaf_valid_i |-> (j0_q + info_t'(leaf_i.count)) <= code_k)
-  `BNG_ASSERT(LeafSpacing, leaf_valid_i |=> !leaf_valid_i)
+  `BNG_ASSERT_STABLE(ResidueHeld, result_valid_o, result_ready_i, residue_o)
   `BNG_ASSERT(LeafAfterStart, dec_start_i |=> !leaf_valid_i)
-  `BNG_ASSERT(StartWhenIdle, dec_start_i |-> fin_state_q == FIN_IDLE && !check_q && !leaf_valid_i)
+  `BNG_ASSERT(StartWhenIdle, dec_start_i |-> fin_state_q == FIN_IDLE && drained)
   `BNG_ASSERT(DecEndHeld, dec_end_i && final_wait_o |=> dec_end_i)
   `BNG_ASSERT(LatchWithDecEnd, latch |-> dec_end_i)
   `BNG_ASSERT(NoLeafAfterEnd, fin_state_q != FIN_IDLE |-> !leaf_valid_i && !sel_valid_i)
-  `BNG_ASSERT(
-      ActiveAgreesWithList,
-      fin_state_q == FIN_IDLE && !sel_valid_i && !dec_start_i && active_q != '0 |-> active_q == active_i)
+  `BNG_ASSERT(WalkEndsEarlyOnlyWhenFlagged, dec_end_i && early_i |-> early_q || flagged_now)
+  `BNG_ASSERT(BroadcastsApplied, dec_end_i && drained && !early_q |-> !pending)
   `BNG_ASSERT(ChosenIsOneHot, fin_state_q == FIN_MARGIN |-> $onehot0(fin_chosen_q))
-  `BNG_ASSERT(UnflaggedHasRnti,
-              Build == BUILD_UE && fin_state_q == FIN_READY && fin_detected_q |-> chosen_mask != '0)
+
+  if (Build == BUILD_UE) begin : gen_ue_checks
+    `BNG_ASSERT(UnflaggedHasRnti, fin_state_q == FIN_READY && fin_detected_q |-> chosen_mask != '0)
+  end
 
 endmodule

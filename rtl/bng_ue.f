@@ -8,6 +8,7 @@
 rtl/bng_pkg.sv
 rtl/bng_tables_pkg.sv
 rtl/bng_crc_tables_pkg.sv
+rtl/bng_crc_pkg.sv
 
 // Wrappers
 rtl/bng_ram_sp.sv
@@ -34,7 +35,6 @@ rtl/bng_ratrec.sv
 
 // Decoder core
 rtl/bng_sc_label.sv
-rtl/bng_crc_kmap.sv
 rtl/bng_chanbuf.sv
 rtl/bng_sc_ctrl.sv
 rtl/bng_sc_lanes.sv
@@ -43,6 +43,9 @@ rtl/bng_sc.sv
 rtl/bng_list_sort.sv
 rtl/bng_psum.sv
 rtl/bng_list.sv
+rtl/bng_crc_table.sv
+rtl/bng_crc_queue.sv
+rtl/bng_crc_paths.sv
 rtl/bng_crc.sv
 rtl/bng_core.sv
 
