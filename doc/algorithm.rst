@@ -131,20 +131,22 @@ RATE1, REP (left RATE0, right RATE1) and GENERIC (left RATE1, right RATE0).
 6.2 Leaf Set
 ------------
 
-A node is a leaf of the tree walk when its label and size are in the leaf set.
-Two leaf sets are defined by the package parameter FAST_LEAVES.
+A node is a leaf of the tree walk when its label and size are in the leaf set
+below. Every other node is split into its two children, so RATE1 and SPC nodes
+larger than LEAF_MAX are split, and a GENERIC node of size 2 becomes a single
+bit and a RATE0 bit.
 
-==============  ==========================================================
-FAST_LEAVES     Leaves
-==============  ==========================================================
-0               RATE0 of any size, and RATE1 of size 1 (single bit)
-1               RATE0 of any size, REP of any size, RATE1 and SPC of size
-                2 to LEAF_MAX (32), and RATE1 of size 1 (single bit)
-==============  ==========================================================
+==========  ==============================
+Label       Leaf sizes
+==========  ==============================
+RATE0       every size
+REP         every size from 2
+RATE1       1 (single bit) to LEAF_MAX (32)
+SPC         up to LEAF_MAX (32)
+==========  ==============================
 
-A node outside the leaf set is split into its two children. Both the RTL and
-the fixed-point model take the leaf set from FAST_LEAVES, and the model uses the
-same value as the RTL it is compared with.
+The RTL and the fixed-point model use this one leaf set. The root is never a
+leaf, because K is at least 36, which makes N larger than LEAF_MAX.
 
 7. Tree Walk
 ============

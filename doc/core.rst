@@ -32,9 +32,20 @@ so a buffer is released when its result is latched.
 
 The walk controller numbers nodes from 1 at the root, descends to 2g, and after
 a leaf climbs the trailing ones of g to the next sibling. It ends when it
-climbs back to the root. The label of the next node is read one cycle ahead, so
-no search is needed. The leaf set is one function (is_leaf) of the label and
-the node size.
+climbs back to the root. On a descent from node g it reads the labels of both
+children through the register that holds g, and keeps the right child's label
+in a small table indexed by node size. A climb takes the label of the sibling
+it reaches from that table, so the climb arithmetic stays off the wide label
+multiplexer and no search is needed. The leaf set (algorithm document, section
+6.2) is one function of the label and the node size. Steps issue back to back,
+one chunk a cycle.
+
+The walk stops issuing as soon as bng_crc reports every path flagged, at any
+point of the decode. A node whose chunks have begun issues the rest, and a leaf
+in progress offers no further operation but lets one already offered complete,
+so the walk ends with no round in flight. After the last leaf the walk counts
+the leaves whose answer from bng_crc is still due and raises dec_end once the
+last answer has come.
 
 Each of the eight lanes owns one copy of tree stages 1 to 8 (node sizes 2 to
 256), 510 LLRs of 8 bits, with stage s at offset 2^s - 2. Size-1 nodes are
@@ -53,9 +64,53 @@ slot reads an active copy and that no lane writes a stage being read.
 4. Leaves and Selection
 =======================
 
-A RATE0 leaf reduces its LLRs 64 at a time and sends an ADD operation to
-bng_list one cycle after the last chunk, while the walk goes on. A single-bit
-leaf sends a SELECT operation.
+Each leaf kind has its own processor, and all of them send their list
+operations through one request register in bng_sc_leaf. The table below gives
+the cycle in which each kind first offers an operation, counted from the
+leaf's last step, and its number of selection rounds for a leaf of Nv bits.
+
+============  ===========  ==================
+Leaf          First offer  Selection rounds
+============  ===========  ==================
+RATE0         2 (ADD)      none
+single bit    1            1
+REP           2            1
+RATE1         2            min(7, Nv)
+SPC           3            min(8, Nv) - 1
+============  ===========  ==================
+
+RATE0 and REP leaves are reduced by bng_sc_reduce, 64 LLRs a cycle per lane as
+the steps produce them. Two adder trees give the penalty of deciding all zeros
+(the magnitudes of the negative LLRs) and of deciding all ones (the positive
+LLRs), summed over the chunks. A RATE0 leaf sends the first as an ADD while the
+walk goes on, and a REP leaf offers both as the two deltas of one SELECT.
+
+A RATE1 or SPC leaf has at most 32 bits, so its LLRs come from one step.
+bng_sc_order captures their magnitudes and hard decisions, and from the next
+cycle on a 32-entry minimum tree per lane takes out one position a cycle, by
+magnitude and then by position, until it holds min(L, Nv) positions. Every
+descendant of a path inside the leaf shares that path's LLRs and order, so a
+slot keeps only the lane it descends from (its origin), the positions it has
+flipped against that lane's hard decisions, and the parity of its flips. The
+broadcast permutes them like the pointer tables. Round r flips the position of
+rank r in a RATE1 leaf and of rank r + 1 in an SPC leaf. The first round takes
+its rank straight from the minimum tree in the cycle it is found. In an SPC
+leaf it carries the parity penalty in both deltas, which gives the same
+metrics as adding the penalty before the round.
+
+Every later round is formed in the cycle after its predecessor is accepted and
+is offered as a chained operation, with one delta pair per source candidate
+2p + c, from the predecessor's broadcast cycle. If bng_list does not take it
+in that cycle, the leaf drops it and offers the round unchained, from the new
+slots, two cycles after the broadcast.
+
+Between broadcasts the leaf registers the codeword x that each of the 16
+candidates would finish with, including the SPC parity fix on the rank-0
+position. In the last broadcast cycle every slot takes x of its source
+candidate. The leaf writes x to the partial sums and gives u = x G (five levels
+of XOR) to bng_crc, with the count Nv for RATE1, Nv - 1 for SPC (u_0 is frozen
+and left out) and 1 for REP and single bits. The walk issues its next step in
+the cycle after that broadcast.
 
 bng_list forms two candidates for every active slot, at index 2p + c, and the
 two-stage network bng_list_sort orders them by (metric, index). The first stage
@@ -186,17 +241,24 @@ slot is always 0.
 6. Cycles
 =========
 
-The table below gives the cycles of one decode at N = 512 with the RATE0 and
-single-bit leaf set, from make core-cycles.
+The table below gives the cycles of a decode at N = 512 from make
+core-cycles, beside the model's step cycles and selection rounds for the same
+code (algorithm document, section 14). Busy cycles run from the decode start
+to the end of the walk's handshake with bng_crc, start to start is the mean
+interval of back-to-back decodes, and load to result runs from load_done to
+the result offer of a decode alone.
 
-=====  =====  =============  ==================  ==============
-A      E      step cycles    selection rounds    decode cycles
-=====  =====  =============  ==================  ==============
-40     1024   234            64                  449
-100    512    384            124                 785
-140    2048   462            164                 983
-=====  =====  =============  ==================  ==============
+=====  =====  ===========  ======  ======  ==============  ==============
+A      E      step cycles  rounds  busy    start to start  load to result
+=====  =====  ===========  ======  ======  ==============  ==============
+40     1024   66           55      229     230             262
+100    512    86           83      325     326             359
+140    2048   104          112     413     414             446
+=====  =====  ===========  ======  ======  ==============  ==============
 
-Each information bit costs its step and three cycles of selection. The budget's
-figure of 500 cycles a decode assumes the fast leaves and two-cycle selection
-rounds, and neither is built yet.
+A leaf costs its steps, two cycles a round, and the cycles before its first
+offer in the table of section 4. The walk issues its next step in the cycle
+after the last broadcast, and RATE0 sums overlap the walk. At A = 140 this
+gives 104 step cycles, 224 cycles of rounds and 80 cycles before first offers
+(12 REP, 10 RATE1 and 12 SPC leaves), with 5 cycles to start and end the
+decode. The budget is 500 cycles start to start.

@@ -338,7 +338,10 @@ bng_crc checks a leaf's information bits some cycles after leaf_valid_i,
 behind a queue that keeps the leaves in their order. The broadcasts that come
 between two leaves are applied, in their order, before the later leaf's bits.
 flag_valid_o is given once for every leaf_valid_i, in leaf order, from one to
-13 cycles after it. It comes in the next cycle when no earlier leaf is
+CRC_LAG_MAX (13) cycles after it, so the walk makes at most CRC_LAG_ROUNDS (8)
+selection rounds after the leaf whose checks flag every active path. They are
+the rounds of the walk carried on as if no path were flagged, and the trace
+ports show them like any other round. A RATE0 leaf makes no broadcast. It comes in the next cycle when no earlier leaf is
 still being checked and the leaf's bits fall in one chunk of the interleaver
 table, which always holds for a single-bit or REP leaf that finds bng_crc
 idle. all_flagged_o stays set for the rest of the decode once it is set, and
@@ -346,7 +349,8 @@ bng_sc ends the walk when it sees it with flag_valid_o. Selections made by the
 walk after the leaf that flagged every path have no effect on the result. The
 early flag of the result is bng_crc's own finding that every active path was
 flagged at the end of some leaf, so it is the same whether the walk stopped
-early or not. early_i is only checked against that finding.
+early or not. early_i implies that finding, but not the reverse, because a
+last leaf that flags every path gives the finding with early_i low.
 
 The depth of the queue rests on the spacing of the leaves. A leaf with b
 information bits must come at least 2 max(1, min(7, b)) cycles after the

@@ -20,6 +20,8 @@ rtl/bng_chanbuf.sv
 // Tree walk and datapath
 rtl/bng_sc_ctrl.sv
 rtl/bng_sc_lanes.sv
+rtl/bng_sc_reduce.sv
+rtl/bng_sc_order.sv
 rtl/bng_sc_leaf.sv
 rtl/bng_sc.sv
 

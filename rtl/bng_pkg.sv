@@ -19,9 +19,6 @@ package bng_pkg;
   localparam logic [31:0] BNG_ID      = 32'h424E_4753;  // "BNGS"
   localparam logic [15:0] BNG_VERSION = 16'h0100;
 
-  // Fast leaves off: RATE0 and single-bit leaves only
-  localparam bit FAST_LEAVES = 1'b0;
-
   // ==========================================================================
   // Code and list sizes
   // ==========================================================================
@@ -154,6 +151,17 @@ package bng_pkg;
     LABEL_SPC     = 3'd4
   } node_label_e;
 
+  // Leaf processors. RATE1 and SPC leaves hold at most LEAF_MAX bits.
+  typedef enum logic [2:0] {
+    LEAF_RATE0 = 3'd0,
+    LEAF_BIT   = 3'd1,
+    LEAF_REP   = 3'd2,
+    LEAF_RATE1 = 3'd3,
+    LEAF_SPC   = 3'd4
+  } leaf_kind_e;
+
+  localparam int unsigned LEAF_LOG_MAX = 5;  // log2 of LEAF_MAX
+
   // ==========================================================================
   // Job descriptor: scheduler to rate recovery to core
   // ==========================================================================
@@ -228,6 +236,11 @@ package bng_pkg;
     logic [L-1:0]             choice;
   } sel_bcast_t;
 
+  // Lag of the CRC check: cycles from a leaf to its flag answer, and the
+  // selection rounds the walk can make after the leaf that flagged every path
+  localparam int unsigned CRC_LAG_MAX    = 13;
+  localparam int unsigned CRC_LAG_ROUNDS = (CRC_LAG_MAX + 1) / 2 + 1;  // 8
+
   // Information bits of a finished leaf, per slot after the leaf's last round
   localparam int unsigned LEAF_INFO_MAX = 32;
   localparam int unsigned LEAF_INFO_W   = 6;
@@ -290,8 +303,8 @@ package bng_pkg;
     logic [15:0]         status;
     logic [7:0]          decodes;
     logic [7:0]          early;
-    logic [NUM_CAND-1:0] skipped;   // ue mask; scan: count in bits 7:0
-    logic [NUM_CAND-1:0] invalid;   // ue mask; scan: count in bits 7:0
+    logic [NUM_CAND-1:0] skipped;   // ue mask; scan: count, zero-extended
+    logic [NUM_CAND-1:0] invalid;   // ue mask; scan: count, zero-extended
     scan_pos_t           scan_next; // scan: first position not searched
   } end_info_t;
 
@@ -299,13 +312,16 @@ package bng_pkg;
   // Counter increments to the register file
   // ==========================================================================
 
+  // Jobs skipped in one occasion: at most 192 (ue) or 1,036 scan positions
+  localparam int unsigned SKIPPED_W = 11;
+
   typedef struct packed {
-    logic       decode;
-    logic       early;
-    logic       detection;
-    logic [7:0] skipped;  // jobs skipped, added at the end record
-    logic       dropped;  // beat dropped by ingress
-    logic       fill_abandoned;
+    logic                 decode;
+    logic                 early;
+    logic                 detection;
+    logic [SKIPPED_W-1:0] skipped;  // jobs skipped, added at the end record
+    logic                 dropped;  // beat dropped by ingress
+    logic                 fill_abandoned;
   } count_inc_t;
 
   // ==========================================================================

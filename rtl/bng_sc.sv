@@ -40,11 +40,6 @@ module bng_sc
     output logic                                            busy_o
 );
 
-  // The REP, RATE1 and SPC processors are not built yet
-  if (FAST_LEAVES) begin : gen_no_fast_leaves
-    $error("bng_sc: FAST_LEAVES = 1 needs the REP, RATE1 and SPC leaf processors");
-  end
-
   logic [LOG_N_W-1:0] n_log2;
   logic step_valid;
   logic step_right;
@@ -54,11 +49,13 @@ module bng_sc
   logic step_first;
   logic step_last;
   logic step_leaf;
-  node_label_e step_label;
+  leaf_kind_e step_kind;
   logic [LOG_N_W-1:0] leaf_level;
   logic leaf_final;
   logic leaf_ready;
   logic leaf_idle;
+  logic leaf_done;
+  logic leaf_stop;
   llr_t [L-1:0][LANE_ELEMS-1:0] child_llr;
 
   // ==========================================================================
@@ -85,12 +82,14 @@ module bng_sc
       .step_first_o (step_first),
       .step_last_o  (step_last),
       .step_leaf_o  (step_leaf),
-      .step_label_o (step_label),
+      .step_kind_o  (step_kind),
       .leaf_level_o (leaf_level),
       .leaf_final_o (leaf_final),
       .leaf_ready_i (leaf_ready),
       .leaf_idle_i  (leaf_idle),
-      .sel_valid_i  (sel_valid_i),
+      .leaf_done_i  (leaf_done),
+      .leaf_valid_i (leaf_valid_o),
+      .leaf_stop_o  (leaf_stop),
       .flag_valid_i (flag_valid_i),
       .all_flagged_i(all_flagged_i)
   );
@@ -133,16 +132,19 @@ module bng_sc
       .step_first_i    (step_first),
       .step_last_i     (step_last),
       .step_leaf_i     (step_leaf),
-      .step_label_i    (step_label),
+      .step_kind_i     (step_kind),
       .step_stage_i    (step_stage),
       .leaf_level_i    (leaf_level),
       .leaf_final_i    (leaf_final),
       .child_llr_i     (child_llr),
       .active_i        (active_i),
       .sel_valid_i     (sel_valid_i),
+      .sel_parent_i    (sel_i.parent),
       .sel_choice_i    (sel_i.choice),
       .leaf_ready_o    (leaf_ready),
       .leaf_idle_o     (leaf_idle),
+      .leaf_done_o     (leaf_done),
+      .stop_i          (leaf_stop),
       .list_req_valid_o(list_req_valid_o),
       .list_req_o      (list_req_o),
       .list_req_ready_i(list_req_ready_i),

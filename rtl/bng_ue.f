@@ -38,6 +38,8 @@ rtl/bng_sc_label.sv
 rtl/bng_chanbuf.sv
 rtl/bng_sc_ctrl.sv
 rtl/bng_sc_lanes.sv
+rtl/bng_sc_reduce.sv
+rtl/bng_sc_order.sv
 rtl/bng_sc_leaf.sv
 rtl/bng_sc.sv
 rtl/bng_list_sort.sv

@@ -145,7 +145,7 @@ package bng_core_tb_pkg;
           int'(rntis.value[1]),
           int'(rntis.value[2]),
           int'(rntis.value[3]),
-          int'(FAST_LEAVES),
+          1,
           0
       );
       rounds = bng_dpi_dec_rounds(dec);

@@ -666,10 +666,6 @@ module tb_core;
     int payloads[$] = '{40, 100, 140};
     int sizes[$] = '{1024, 512, 2048};
 
-    $display("core-cycles: FAST_LEAVES = %0d", FAST_LEAVES);
-    if (!FAST_LEAVES) begin
-      $display("core-cycles: fast leaves are off, so decodes take longer than the 500-cycle budget");
-    end
     $display(
         "core-cycles:   A     E    N  load_done>result  decode(busy)  start-to-start  model step cycles  model rounds");
 

@@ -67,8 +67,8 @@ done
 # tests, lint sinks and assertions with their helpers (anything below a
 # module's Assertions title, inside `ifdef BNG_ASSERT_ON or `ifndef
 # SYNTHESIS, or inside an assertion macro). So are branches that the ue build
-# never takes: if (Build == BUILD_SCAN), if (FAST_LEAVES) while it is 0, and
-# the else branch of the opposite tests.
+# never takes: if (Build == BUILD_SCAN) and the else branch of the opposite
+# tests.
 candidates() {
   awk -v file="$1" '
     function count_words(text, word,    n, i, c, parts) {

@@ -172,7 +172,7 @@ class bng_expect;
 
   // Runs the occasion model on the shadowed set and the buffer contents
   function void predict();
-    chandle occ = bng_occ_new(0, int'(FAST_LEAVES));
+    chandle occ = bng_occ_new(0, 1);
     int unsigned offsets[$];
     int unsigned values[$];
 

@@ -10,7 +10,6 @@ package bng_top_tb_pkg;
   import bng_pkg::A_MIN;
   import bng_pkg::CCE_LLRS_RESET;
   import bng_pkg::END_QUEUE_DEPTH;
-  import bng_pkg::FAST_LEAVES;
   import bng_pkg::NUM_CAND;
   import bng_pkg::NUM_RNTI;
   import bng_pkg::NUM_SIZES;
