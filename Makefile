@@ -15,7 +15,7 @@ SHELL       := /bin/bash
 # ----------------------------------------------------------------------------
 
 # Builds with RTL, each listed in rtl/bng_<build>.f
-BUILDS    := ue
+BUILDS    := ue scan
 FILE_LIST := rtl/bng_$(VARIANT).f
 SOURCES    = $(filter %.sv,$(shell sed 's://.*::' $(FILE_LIST) 2>/dev/null))
 
@@ -31,7 +31,7 @@ TESTS := test-tables
 
 include model/model.mk
 
-.PHONY: lint lint-build elab test $(TESTS) tables model clean variant-check
+.PHONY: lint lint-build elab elab-build test $(TESTS) tables model clean variant-check
 
 variant-check:
 	@[ -f $(FILE_LIST) ] || { echo "$(FILE_LIST) not found: the $(VARIANT) build has no RTL yet" >&2; exit 1; }
@@ -42,7 +42,6 @@ variant-check:
 
 lint:
 	@for build in $(BUILDS); do $(MAKE) --no-print-directory lint-build VARIANT=$$build; done
-	@for build in $(filter-out $(BUILDS),ue scan); do echo "lint: the $$build build has no RTL yet and is not linted"; done
 
 lint-build: variant-check
 	@for top in $(TOP); do \
@@ -56,7 +55,10 @@ lint-build: variant-check
 # Elaboration
 # ----------------------------------------------------------------------------
 
-elab: variant-check
+elab:
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory elab-build VARIANT=$$build; done
+
+elab-build: variant-check
 	@mkdir -p $(BUILD)/elab
 	@for top in $(TOP); do \
 	  echo "elab: $(VARIANT) yosys, top $$top"; \
@@ -109,8 +111,9 @@ include dv/core/core.mk
 include dv/crc/crc.mk
 include dv/list_sort/list_sort.mk
 include dv/ratrec/ratrec.mk
+include dv/sched/sched.mk
 include dv/top/top.mk
 include dv/mutants/mutants.mk
 
-TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-top
+TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-sched-scan test-top
 

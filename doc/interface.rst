@@ -19,8 +19,8 @@ system memory through a 128-bit AXI4 write master, then raises an interrupt.
 Two builds exist, selected by the top-level parameter Build (bng_pkg::build_e).
 The ue build matches the CRC against up to four RNTIs. The scan build
 enumerates every candidate position itself and recovers the RNTI from the CRC
-residue. The scan build has no RTL yet, and its registers and records are given
-here so that the ue build reserves them.
+residue. Its file list (bng_scan.f) defines BNG_BUILD_SCAN, which makes
+BUILD_SCAN the default of Build.
 
 2. Ports
 ========
@@ -75,9 +75,16 @@ irq_o              out  1      interrupt, active high, level                   0
 The APB slave completes every transfer without wait states (pready_o high in
 the access phase) when out of reset. After rst_ni rises, an APB transfer or a
 stream beat completes at the earliest at the fourth rising edge: two edges
-release the reset synchronizer and one more sets the registered ready. The stream slave accepts no beat and the
-AXI master starts no transfer while reset is applied. Because the block has one
-clock domain, every port is reset together.
+release the reset synchronizer and one more sets the registered ready. The
+stream slave accepts no beat and the AXI master starts no transfer while reset
+is applied. Because the block has one clock domain, every port is reset
+together.
+
+The register file decodes PADDR and PWDATA in the setup phase and registers
+the result, so the access phase has short paths. A read therefore returns the
+register's value at the rising edge that ends the setup phase, one cycle before
+the transfer completes. A write takes effect at the rising edge that ends the
+access phase.
 
 3. Register Map
 ===============
@@ -87,16 +94,32 @@ ignore writes. Access types are RO (read only), RW, W1S (write 1 to trigger,
 reads 0), W1C (write 1 to clear), WO (write only, reads 0) and RC (cleared by any
 write). A read of a write-only register returns 0 without error.
 
-PSLVERR is raised, and the register keeps its value, on an access to an
-unmapped or misaligned address, a write to an RO register, a write of an
-out-of-range value to a field whose range is given (reserved bits are not
-checked), a GO while STATUS.GO_FULL is set, a write to RING_BASE or RING_SIZE
-while the result path is not idle, a write to RING_RD of an index at or above
-RING_SIZE, and an access to a scan register in the ue build. The result path
-is idle when no record waits or is in flight, or when RING_SIZE is 0 and no
-burst is outstanding, so the first ring set-up is accepted even when results
-already wait for it. A write to RING_BASE or RING_SIZE clears RING_WR and
-RING_RD. Writing IRQ_STATUS.WATERMARK has no effect.
+PSLVERR is raised, and the register keeps its value, on any of the accesses
+below.
+
+* An access to an unmapped or misaligned address.
+* An access to a scan register (SCAN_AL_MASK to SCAN_START) in the ue build,
+  or to an RNTI or CAND register in the scan build.
+* A write to an RO register.
+* A write of an out-of-range value to a field whose range is given. Reserved
+  bits are not checked.
+* A GO while STATUS.GO_FULL is set.
+* A write to RING_BASE or RING_SIZE while the result path is not idle.
+* A write to RING_RD of an index at or above RING_SIZE, or of a value that
+  does not lie between the current RING_RD and RING_WR, counting wrap bits.
+
+The result path is idle when no record waits or is in flight, or when
+RING_SIZE is 0 and no burst is outstanding, so the first ring set-up is
+accepted even when results already wait for it. GO_FULL and the idle state are
+judged in the access cycle. The RING_RD check uses RING_WR at the end of the
+setup phase, which is safe because RING_WR only advances. A write to RING_BASE
+or RING_SIZE clears RING_WR and RING_RD. Writing IRQ_STATUS.WATERMARK has no
+effect.
+
+The scan decode uses no RNTI and no candidate descriptor, so in the scan build
+the RNTI and CAND registers do not exist. Firmware that writes them in the scan
+build, or the scan registers in the ue build, is told so by PSLVERR. BUILD
+shows which build is present.
 
 The table below lists the registers.
 
@@ -116,11 +139,11 @@ Offset   Name                Type  Reset
 0x028    FILL_LEN0           RO    0
 0x02C    FILL_LEN1           RO    0
 0x030    SIZE0 to SIZE3      RW    12 (one word each, 0x030 to 0x03C)
-0x040    RNTI0 to RNTI3      RW    0 (one word each, 0x040 to 0x04C)
+0x040    RNTI0 to RNTI3      RW    0 (ue build only, one word each, 0x040 to 0x04C)
 0x050    SCAN_AL_MASK        RW    0x1F (scan build only)
 0x054    SCAN_SIZE_MASK      RW    0x1 (scan build only)
 0x058    SCAN_THRESHOLD      RW    0 (scan build only)
-0x05C    SCAN_START          RW    0 (scan build only)
+0x05C    SCAN_START          RW    0x1000 (scan build only)
 0x060    RING_BASE           RW    0
 0x064    RING_SIZE           RW    0
 0x068    RING_WR             RO    0
@@ -132,7 +155,7 @@ Offset   Name                Type  Reset
 0x08C    CNT_DETECTIONS      RC    0
 0x090    CNT_DROPPED         RC    0
 0x094    CNT_ABANDONED       RC    0
-0x100    CAND0 to CAND47     RW    0 (one word each, 0x100 to 0x1BC)
+0x100    CAND0 to CAND47     RW    0 (ue build only, one word each, 0x100 to 0x1BC)
 =======  ==================  ====  =================================================
 
 3.1 Fields
@@ -182,9 +205,11 @@ RNTIn               15:0     RW    RNTI value
 RNTIn               31       RW    VALID
 SCAN_AL_MASK        4:0      RW    bit i enables AL 2^i
 SCAN_SIZE_MASK      3:0      RW    bit i enables SIZEi
-SCAN_THRESHOLD      14:0     RW    margin threshold
-SCAN_START          12:0     RW    first position, as scan_pos_t (size index
-                                   1:0, CCE 9:2, AL log2 12:10)
+SCAN_THRESHOLD      14:0     RW    margin threshold, a decode is reported
+                                   when its margin is at least this value
+SCAN_START          1:0      RW    size index
+SCAN_START          9:2      RW    first CCE, 0 to 255
+SCAN_START          12:10    RW    AL log2, 0 to 4
 RING_BASE           31:6     RW    ring base address, 64-byte aligned
 RING_SIZE           15:0     RW    ring slots, 0 disables the ring
 RING_WR             15:0     RO    next slot written
@@ -198,13 +223,33 @@ CANDi               10:8     RW    AL log2, 0 to 4 (AL 1 to 16)
 CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
 ==================  =======  ====  ============================================
 
-irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered. An interrupt event
-in the same cycle as the write that clears its bit leaves the bit set. A
-counter written in the same cycle as an increment holds that increment.
+irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered, so it follows an
+event or a write of IRQ_ENABLE by one cycle.
 
-The counters count, in order: decodes run, decodes ended early, jobs skipped,
-detections, beats dropped by the stream slave, and unfinished fills discarded
-by a new first beat.
+3.2 Counters
+------------
+
+The counters are 32 bits wide and exist in both builds. Each stops at
+2^32 - 1 and is cleared by a write of any value. The table below gives the
+event each one counts and when it is added.
+
+==============  =============================================  ====================
+Counter         Event                                          Added
+==============  =============================================  ====================
+CNT_DECODES     a decode run by a core                         when the DMA takes
+                                                               the core's result
+CNT_EARLY       a decode ended early (every path flagged)      as CNT_DECODES
+CNT_SKIPPED     ue: a candidate and size pair not issued,      when the DMA takes
+                each pair of a merged decode once.             the end record
+                scan: a position not searched
+CNT_DETECTIONS  a detection record                             as CNT_DECODES
+CNT_DROPPED     a stream beat dropped outside a fill           when dropped
+CNT_ABANDONED   an unfinished fill discarded by a first beat   when discarded
+==============  =============================================  ====================
+
+A write in the same cycle as an increment clears the counter and then adds
+the increment, so the counter holds that increment and no event is lost. An
+increment that would pass 2^32 - 1 leaves the counter at 2^32 - 1.
 
 4. Stream Protocol
 ==================
@@ -234,8 +279,9 @@ fill in progress are accepted at one per cycle.
 5.1 GO
 ------
 
-A GO write copies the live configuration (CCE_LLRS, N_CCE, SIZE, RNTI, CAND
-and the scan registers) into a pending set, takes the next occasion number
+A GO write copies the live configuration (CCE_LLRS, N_CCE, SIZE, and RNTI and
+CAND in the ue build or the scan registers in the scan build) into a pending
+set, takes the next occasion number
 (OCCASION + 1, modulo 2^16) and sets STATUS.PENDING. Firmware may rewrite the
 live registers at once. The pending occasion starts when its buffer is valid,
 or at once when REUSE is set, and in both cases only while the buffer is not
@@ -273,6 +319,44 @@ core 1 from the lowest, each when it has a free channel buffer. The order of
 detection records within an occasion is the order in which decodes complete,
 core 0 first when two complete in the same cycle.
 
+In the scan build a job is a position (AL, first CCE, size index), written as
+scan_pos_t in SCAN_START and in the end record. Positions are taken in scan
+order: AL from 16 down to 1 among the ALs enabled in SCAN_AL_MASK, then every
+first CCE that is a multiple of AL with first CCE + AL <= N_CCE, upwards, then
+every size index enabled in SCAN_SIZE_MASK, upwards. An occasion starts at the
+first position at or after SCAN_START in this order, comparing AL downwards,
+then CCE and size index upwards. SCAN_START therefore need not be a position
+itself, and its reset value 0x1000 (AL 16, CCE 0, size 0) starts at the
+beginning of the order.
+
+A position is invalid when its E = AL x CCE_LLRS is smaller than A + 24, or
+when (first CCE + AL) x CCE_LLRS exceeds the buffer's FILL_LEN. An invalid
+position is not decoded and does not count towards the 96 decodes. It is
+counted in the end record's invalid count, and one that fails only the fill
+test sets SHORT_FILL. The job index of a scan detection record is the number
+of decodes the occasion issued before it, 0 to 95. A decode is reported when
+its margin is at least SCAN_THRESHOLD (Bingen-SCL Algorithm, section 12).
+
+The search stops after its 96th decode. If positions remain in the order,
+SCAN_LIMIT is set and the next position is the first position not searched,
+which the end record reports. A GO with SCAN_START set to that position
+continues the search where it stopped. When the search reaches the end of the
+order, the field reads 0x1000 and SCAN_LIMIT is clear, so firmware that copies
+the field into SCAN_START after every occasion sweeps the CORESET again. A
+135-CCE CORESET with every AL and four sizes has 1,036 positions, which take
+11 occasions when every position is valid. The skipped count is the number of
+positions from the first position not searched to the end of the order.
+
+Scan positions are issued strictly in scan order, each to the core with more
+free channel buffers, core 0 when both have the same number. The two-ended
+dispatch of the ue build is not used for two reasons. The last position of a
+96-decode window is found only when the enumeration reaches it, and issuing in
+order keeps the searched positions a prefix of the order, so that an occasion
+stopped early is still described exactly by its first position not searched.
+The AL 16 positions therefore come first and back to back. At 128 LLRs per CCE
+each takes 272 cycles of rate recovery, so the AL 16 part of an occasion can be
+limited by rate recovery rather than by the cores.
+
 5.3 End of an Occasion
 ----------------------
 
@@ -281,6 +365,13 @@ abandoned and every issued job has reported. Jobs not issued are skipped. The
 end record follows every detection record of its occasion. End records are
 written in GO order, and no job of the next occasion starts before the end
 record of the previous one has been queued.
+
+In the scan build an abandoned or aborted occasion reports as its first
+position not searched the first position that was neither issued nor found
+invalid. Every position before it was searched or counted invalid, and none
+after it. A cancelled GO reports the first position at or after its
+SCAN_START (0x1000 when there is none), every position from there to the end
+of the order as skipped, and an invalid count of 0.
 
 5.4 Buffer Ownership
 --------------------
@@ -324,6 +415,14 @@ The table below gives the outcome wherever two requests meet on one resource.
 ==============================================  ===============================================
 Requests                                        Outcome
 ==============================================  ===============================================
+counter write and increment, same cycle         the counter holds the increment
+counter at 2^32 - 1 and an increment            the counter stays at 2^32 - 1
+IRQ_STATUS write of 1 and a new event of that   the bit stays set
+bit, same cycle
+IRQ_STATUS write and a change of the            no effect on the bit, which follows the
+WATERMARK level                                 unread count
+read of a register that changes during the      the value at the end of the setup phase is
+transfer                                        returned
 two cores complete in the same cycle            core 0's result is queued first
 GO and TLAST for the same buffer, same cycle    the fill completes, and the pending occasion
                                                 starts on it in a later cycle
@@ -332,7 +431,11 @@ GO while a GO is pending                        the pending GO is cancelled, its
 GO with REUSE and a first beat for the same     the fill starts, and the occasion starts after
 buffer in the cycle the occasion would start    its TLAST and consumes it
 firmware writes RING_RD while the DMA advances  both take effect, and the unread count uses the
-RING_WR                                         new values in the next cycle
+RING_WR                                         new values in the next cycle. The write is
+                                                checked against RING_WR at the end of its
+                                                setup phase
+RING_BASE or RING_SIZE write and a result       the write is judged in its access cycle. If
+arriving at the DMA                             it is accepted, the result goes to the new ring
 APB write to a live register after GO           the pending set holds the values before the
                                                 write. APB carries one transfer at a time, so
                                                 the two cannot meet in one cycle
@@ -378,9 +481,25 @@ Other words and bits are 0.
 7.2 Scan Detection Record (scan, type 0x02)
 -------------------------------------------
 
-As the ue detection record, with word 1 bits 6:0 the scan job index, word 2
-bits 17:16 zero and word 3 the recovered RNTI and the margin. Words 4 and 5 are
-0.
+The table below gives the fields.
+
+=====  =======  ================================================================
+Word   Bits     Field
+=====  =======  ================================================================
+0      7:0      type, 0x02
+0      31:16    occasion number
+1      6:0      job index, decodes issued before this one in the occasion
+1      10:8     AL log2
+1      23:16    first CCE
+1      24       core
+1      27:26    size index
+2      7:0      payload size A
+3      15:0     recovered RNTI
+3      31:16    margin (signed)
+8-12   all      payload, a_i in word 8 + i/32, bit i mod 32; unused bits 0
+=====  =======  ================================================================
+
+Other words and bits are 0.
 
 7.3 End Record (type 0x03)
 --------------------------
@@ -396,18 +515,23 @@ Word   Bits     Field
 1      15:8     decodes ended early
 1      21:16    status flags: 0 CANCELLED, 1 ABANDONED, 2 ABORTED,
                 3 SHORT_FILL, 4 SCAN_LIMIT, 5 REUSED
-2      31:0     skipped mask, candidates 0 to 31 (scan: skipped count)
-3      15:0     skipped mask, candidates 32 to 47 (scan: first position not
-                searched, as SCAN_START)
-4      31:0     invalid mask, candidates 0 to 31 (scan: invalid count)
-5      15:0     invalid mask, candidates 32 to 47
+2      31:0     ue: skipped mask, candidates 0 to 31.
+                scan: skipped count, positions not searched
+3      15:0     ue: skipped mask, candidates 32 to 47
+3      12:0     scan: first position not searched, as SCAN_START
+4      31:0     ue: invalid mask, candidates 0 to 31.
+                scan: invalid count, invalid positions found
+5      15:0     ue: invalid mask, candidates 32 to 47. scan: 0
 =====  =======  ================================================================
+
+SCAN_LIMIT is set only in the scan build, when the 96th decode left positions
+unsearched. The counts of the scan build are below 2,048.
 
 Results without a detection write no record. A core result without a
 detection carries margin, RNTI, RNTI slot and payload of 0.
 
-A candidate is skipped when at least one of its jobs was not issued and
-invalid when at least one of its jobs was invalid. Jobs outside the CORESET or
+In the ue build a candidate is skipped when at least one of its jobs was not
+issued and invalid when at least one of its jobs was invalid. Jobs outside the CORESET or
 with E < K are found invalid at the start. The fill-length check is made when a
 job is reached, so a job past the fill that was never reached is listed as
 skipped. Two jobs merge only when their size index is equal, so two SIZE
@@ -435,10 +559,11 @@ GO with four cancelled end records waiting      refused with PSLVERR, STATUS.GO_
 candidate outside the CORESET, or E < K         not decoded, listed invalid
 candidate past the buffer's FILL_LEN            not decoded, listed invalid, SHORT_FILL
 no valid RNTI (ue)                              every decode fails, end record written
-more than 96 scan jobs                          excess skipped, SCAN_LIMIT, first position
-                                                not searched reported
+more than 96 valid scan positions               positions after the 96th decode skipped,
+                                                SCAN_LIMIT, first position not searched
 ring full                                       DMA waits, cores stall, nothing lost
 AXI error response                              IRQ_STATUS.ERROR, slot counted
 register value out of range                     PSLVERR, register unchanged
+register of the other build                     PSLVERR, nothing changes
 reset                                           every port idle, all occasions forgotten
 ==============================================  ===============================================

@@ -91,14 +91,13 @@ module bng_dma_format
     occasion_end[1][15:8] = end_i.early;
     occasion_end[1][21:16] = end_i.status[5:0];
 
+    // The scan build carries counts, zero-extended, in the mask fields
+    occasion_end[2] = end_i.skipped[31:0];
+    occasion_end[4] = end_i.invalid[31:0];
     if (Build == BUILD_SCAN) begin
-      occasion_end[2][7:0] = end_i.skipped[7:0];
       occasion_end[3][$bits(scan_pos_t)-1:0] = end_i.scan_next;
-      occasion_end[4][7:0] = end_i.invalid[7:0];
     end else begin
-      occasion_end[2] = end_i.skipped[31:0];
       occasion_end[3][15:0] = end_i.skipped[NUM_CAND-1:32];
-      occasion_end[4] = end_i.invalid[31:0];
       occasion_end[5][15:0] = end_i.invalid[NUM_CAND-1:32];
     end
   end
@@ -133,5 +132,11 @@ module bng_dma_format
 
   `BNG_ASSERT(PayloadSizeInRange, (valid_i && !is_end_i) |-> (result_i.job.a <= A_W'(A_MAX)))
   `BNG_ASSERT(PayloadSizeKnown, (valid_i && !is_end_i) |-> !$isunknown(result_i.job.a))
+
+  if (Build == BUILD_SCAN) begin : gen_scan_checks
+    `BNG_ASSERT(ScanCountsFit,
+                (valid_i && is_end_i) |-> (end_i.skipped[NUM_CAND-1:16] == '0 &&
+                                                         end_i.invalid[NUM_CAND-1:16] == '0))
+  end
 
 endmodule

@@ -9,7 +9,7 @@ module bng_regs
 #(
     parameter build_e      Build    = BUILD_UE,
     parameter int unsigned NumCores = 1,
-    parameter int unsigned SkippedW = 8
+    parameter int unsigned SkippedW = SKIPPED_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,6 +72,7 @@ module bng_regs
   localparam int unsigned CandIdxWidth = $clog2(NUM_CAND);
   localparam int unsigned NumCounters = 6;
   localparam int unsigned CountAmountWidth = SkippedW;
+  localparam int unsigned RingPosWidth = RING_IDX_W + 1;
   localparam logic [AL_LOG2_W-1:0] AlLog2Max = AL_LOG2_W'(NUM_AL - 1);
 
   localparam int unsigned CntDecodes = 0;
@@ -84,8 +85,42 @@ module bng_regs
   localparam logic [CCE_W-1:0] NCceMax = CCE_W'(CCE_MAX);
   localparam logic [A_W-1:0] SizeReset = A_W'(A_MIN);
 
+  // RNTI and candidate registers belong to the ue build, scan registers to
+  // the scan build
+  localparam bit UeRegs = (Build == BUILD_UE);
+  localparam bit ScanRegs = (Build == BUILD_SCAN);
+
   localparam logic [NUM_AL-1:0] ScanAlMaskReset = '1;
   localparam logic [NUM_SIZES-1:0] ScanSizeMaskReset = NUM_SIZES'(1);
+  localparam scan_pos_t ScanStartReset = '{al_log2: AlLog2Max, cce: '0, size_idx: '0};
+
+  typedef struct packed {
+    logic id;
+    logic build;
+    logic ctrl;
+    logic go;
+    logic status;
+    logic irq_status;
+    logic irq_enable;
+    logic occasion;
+    logic cce_llrs;
+    logic n_cce;
+    logic fill_len0;
+    logic fill_len1;
+    logic size;
+    logic rnti;
+    logic scan_al;
+    logic scan_size;
+    logic scan_threshold;
+    logic scan_start;
+    logic ring_base;
+    logic ring_size;
+    logic ring_wr;
+    logic ring_rd;
+    logic ring_watermark;
+    logic counter;
+    logic cand;
+  } select_t;
 
   // ==========================================================================
   // Registers
@@ -98,31 +133,44 @@ module bng_regs
   logic        [   CCE_LLRS_W-1:0]          cce_llrs_q;
   logic        [        CCE_W-1:0]          n_cce_q;
   logic        [    NUM_SIZES-1:0][A_W-1:0] size_q;
-  rnti_table_t                              rnti_q;
-  cand_desc_t  [     NUM_CAND-1:0]          cand_q;
   logic        [   AXI_ADDR_W-1:6]          ring_base_q;
   logic        [   RING_IDX_W-1:0]          ring_size_q;
   logic        [     RING_IDX_W:0]          ring_rd_q;
   logic        [   RING_IDX_W-1:0]          ring_watermark_q;
   logic        [  NumCounters-1:0][   31:0] counter;
 
+  rnti_table_t                              rntis;
+  cand_desc_t  [     NUM_CAND-1:0]          cands;
   logic        [       NUM_AL-1:0]          scan_al_mask;
   logic        [    NUM_SIZES-1:0]          scan_size_mask;
   logic        [     MARGIN_W-2:0]          scan_threshold;
   scan_pos_t                                scan_start;
 
   // ==========================================================================
-  // Address decode
+  // Address decode, setup phase
   // ==========================================================================
 
+  // The address, the value checks and the read data are decoded in the
+  // setup phase and registered, so the access phase sees short paths and
+  // completes without wait states.
+  logic                                     ready_q;
   logic                                     access;
   logic                                     write;
   logic        [WordAddrWidth-1:0]          word_addr;
-  logic                                     aligned;
   logic        [ CandIdxWidth-1:0]          cand_idx;
   logic        [   SIZE_IDX_W-1:0]          table_idx;
+  logic        [              2:0]          counter_idx;
 
-  logic                                     ready_q;
+  select_t                                  sel;
+  select_t                                  sel_q;
+  logic                                     mapped;
+  logic                                     mapped_q;
+  logic                                     read_only;
+  logic                                     read_only_q;
+  logic                                     value_ok;
+  logic                                     value_ok_q;
+  logic        [   APB_DATA_W-1:0]          read_data;
+  logic        [   APB_DATA_W-1:0]          read_data_q;
 
   // Transfers complete from the first cycle after reset, without wait states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,109 +181,75 @@ module bng_regs
     end
   end
 
-  assign pready_o  = ready_q;
-  assign access    = psel_i && penable_i && ready_q;
-  assign write     = access && pwrite_i;
-  assign word_addr = paddr_i[APB_ADDR_W-1:2];
-  assign aligned   = (paddr_i[1:0] == 2'b00);
-  assign cand_idx  = paddr_i[CandIdxWidth+1:2];
-  assign table_idx = paddr_i[SIZE_IDX_W+1:2];
+  assign pready_o    = ready_q;
+  assign access      = psel_i && penable_i && ready_q;
+  assign write       = access && pwrite_i;
+  assign word_addr   = paddr_i[APB_ADDR_W-1:2];
+  assign cand_idx    = paddr_i[CandIdxWidth+1:2];
+  assign table_idx   = paddr_i[SIZE_IDX_W+1:2];
+  assign counter_idx = paddr_i[4:2];
 
   function automatic logic at(logic [WordAddrWidth-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr);
     return {addr, 2'b00} == reg_addr;
   endfunction
 
-  logic sel_id;
-  logic sel_build;
-  logic sel_ctrl;
-  logic sel_go;
-  logic sel_status;
-  logic sel_irq_status;
-  logic sel_irq_enable;
-  logic sel_occasion;
-  logic sel_cce_llrs;
-  logic sel_n_cce;
-  logic sel_fill_len0;
-  logic sel_fill_len1;
-  logic sel_size;
-  logic sel_rnti;
-  logic sel_scan_al;
-  logic sel_scan_size;
-  logic sel_scan_threshold;
-  logic sel_scan_start;
-  logic sel_ring_base;
-  logic sel_ring_size;
-  logic sel_ring_wr;
-  logic sel_ring_rd;
-  logic sel_ring_watermark;
-  logic sel_counter;
-  logic sel_cand;
-  logic [2:0] counter_idx;
-
   always_comb begin
-    sel_id = at(word_addr, REG_ID);
-    sel_build = at(word_addr, REG_BUILD);
-    sel_ctrl = at(word_addr, REG_CTRL);
-    sel_go = at(word_addr, REG_GO);
-    sel_status = at(word_addr, REG_STATUS);
-    sel_irq_status = at(word_addr, REG_IRQ_STATUS);
-    sel_irq_enable = at(word_addr, REG_IRQ_ENABLE);
-    sel_occasion = at(word_addr, REG_OCCASION);
-    sel_cce_llrs = at(word_addr, REG_CCE_LLRS);
-    sel_n_cce = at(word_addr, REG_N_CCE);
-    sel_fill_len0 = at(word_addr, REG_FILL_LEN0);
-    sel_fill_len1 = at(word_addr, REG_FILL_LEN1);
-    sel_scan_al = at(word_addr, REG_SCAN_AL_MASK);
-    sel_scan_size = at(word_addr, REG_SCAN_SIZE_MASK);
-    sel_scan_threshold = at(word_addr, REG_SCAN_THRESHOLD);
-    sel_scan_start = at(word_addr, REG_SCAN_START);
-    sel_ring_base = at(word_addr, REG_RING_BASE);
-    sel_ring_size = at(word_addr, REG_RING_SIZE);
-    sel_ring_wr = at(word_addr, REG_RING_WR);
-    sel_ring_rd = at(word_addr, REG_RING_RD);
-    sel_ring_watermark = at(word_addr, REG_RING_WATERMARK);
+    sel = '0;
+    sel.id = at(word_addr, REG_ID);
+    sel.build = at(word_addr, REG_BUILD);
+    sel.ctrl = at(word_addr, REG_CTRL);
+    sel.go = at(word_addr, REG_GO);
+    sel.status = at(word_addr, REG_STATUS);
+    sel.irq_status = at(word_addr, REG_IRQ_STATUS);
+    sel.irq_enable = at(word_addr, REG_IRQ_ENABLE);
+    sel.occasion = at(word_addr, REG_OCCASION);
+    sel.cce_llrs = at(word_addr, REG_CCE_LLRS);
+    sel.n_cce = at(word_addr, REG_N_CCE);
+    sel.fill_len0 = at(word_addr, REG_FILL_LEN0);
+    sel.fill_len1 = at(word_addr, REG_FILL_LEN1);
+    sel.scan_al = at(word_addr, REG_SCAN_AL_MASK);
+    sel.scan_size = at(word_addr, REG_SCAN_SIZE_MASK);
+    sel.scan_threshold = at(word_addr, REG_SCAN_THRESHOLD);
+    sel.scan_start = at(word_addr, REG_SCAN_START);
+    sel.ring_base = at(word_addr, REG_RING_BASE);
+    sel.ring_size = at(word_addr, REG_RING_SIZE);
+    sel.ring_wr = at(word_addr, REG_RING_WR);
+    sel.ring_rd = at(word_addr, REG_RING_RD);
+    sel.ring_watermark = at(word_addr, REG_RING_WATERMARK);
 
     // Four-entry tables and the counter block
-    sel_size = (word_addr[WordAddrWidth-1:2] == REG_SIZE0[APB_ADDR_W-1:4]);
-    sel_rnti = (word_addr[WordAddrWidth-1:2] == REG_RNTI0[APB_ADDR_W-1:4]);
-    counter_idx = word_addr[2:0];
-    sel_counter = (word_addr[WordAddrWidth-1:3] == REG_CNT_DECODES[APB_ADDR_W-1:5])
+    sel.size = (word_addr[WordAddrWidth-1:2] == REG_SIZE0[APB_ADDR_W-1:4]);
+    sel.rnti = (word_addr[WordAddrWidth-1:2] == REG_RNTI0[APB_ADDR_W-1:4]);
+    sel.counter        = (word_addr[WordAddrWidth-1:3] == REG_CNT_DECODES[APB_ADDR_W-1:5])
         && (int'(counter_idx) < NumCounters);
 
     // Candidate table, 48 words from CAND0
-    sel_cand = (word_addr[WordAddrWidth-1:CandIdxWidth] == REG_CAND0[APB_ADDR_W-1:CandIdxWidth+2])
-        && (int'(cand_idx) < NUM_CAND);
+    sel.cand           = (word_addr[WordAddrWidth-1:CandIdxWidth]
+        == REG_CAND0[APB_ADDR_W-1:CandIdxWidth+2]) && (int'(cand_idx) < NUM_CAND);
   end
 
   // ==========================================================================
   // Access checks
   // ==========================================================================
 
-  logic sel_scan_any;
-  logic mapped;
-  logic read_only;
-  logic value_ok;
-  logic refused;
-  logic ring_idle;
-  logic error;
-  logic write_ok;
+  logic                        sel_scan_any;
+  logic       [CCE_LLRS_W-1:0] wdata_cce_llrs;
+  logic       [     CCE_W-1:0] wdata_n_cce;
+  logic       [       A_W-1:0] wdata_size;
+  cand_desc_t                  wdata_cand;
+  scan_pos_t                   wdata_scan_start;
+  logic       [  RING_IDX_W:0] wdata_ring_rd;
 
-  assign sel_scan_any = sel_scan_al || sel_scan_size || sel_scan_threshold || sel_scan_start;
+  assign sel_scan_any = sel.scan_al || sel.scan_size || sel.scan_threshold || sel.scan_start;
 
-  assign mapped = aligned && (sel_id || sel_build || sel_ctrl || sel_go || sel_status
-      || sel_irq_status || sel_irq_enable || sel_occasion || sel_cce_llrs || sel_n_cce
-      || sel_fill_len0 || sel_fill_len1 || sel_size || sel_rnti || sel_ring_base || sel_ring_size
-      || sel_ring_wr || sel_ring_rd || sel_ring_watermark || sel_counter || sel_cand
-      || (sel_scan_any && (Build == BUILD_SCAN)));
+  assign mapped = (paddr_i[1:0] == 2'b00) && (sel.id || sel.build || sel.ctrl || sel.go
+      || sel.status || sel.irq_status || sel.irq_enable || sel.occasion || sel.cce_llrs
+      || sel.n_cce || sel.fill_len0 || sel.fill_len1 || sel.size || sel.ring_base
+      || sel.ring_size || sel.ring_wr || sel.ring_rd || sel.ring_watermark || sel.counter
+      || ((sel.rnti || sel.cand) && UeRegs) || (sel_scan_any && ScanRegs));
 
-  assign read_only = sel_id || sel_build || sel_status || sel_occasion || sel_fill_len0
-      || sel_fill_len1 || sel_ring_wr;
-
-  logic [CCE_LLRS_W-1:0] wdata_cce_llrs;
-  logic [CCE_W-1:0] wdata_n_cce;
-  logic [A_W-1:0] wdata_size;
-  cand_desc_t wdata_cand;
-  logic [RING_IDX_W-1:0] wdata_ring_idx;
+  assign read_only = sel.id || sel.build || sel.status || sel.occasion || sel.fill_len0
+      || sel.fill_len1 || sel.ring_wr;
 
   assign wdata_cce_llrs = pwdata_i[CCE_LLRS_W-1:0];
   assign wdata_n_cce = pwdata_i[CCE_W-1:0];
@@ -245,45 +259,175 @@ module bng_regs
           al_log2: pwdata_i[10:8],
           first_cce: pwdata_i[7:0]
       };
-  assign wdata_ring_idx = pwdata_i[RING_IDX_W-1:0];
+  assign wdata_scan_start = pwdata_i[$bits(scan_pos_t)-1:0];
+  assign wdata_ring_rd = pwdata_i[RING_IDX_W:0];
+
+  // A new RING_RD must lie between the current RING_RD and RING_WR, counting
+  // wrap bits. Positions are unwrapped to [0, 2 x RING_SIZE) and compared on
+  // that circle.
+  logic [RingPosWidth-1:0] rd_pos;
+  logic [RingPosWidth-1:0] rd_new_pos;
+  logic [RingPosWidth-1:0] wr_pos;
+  logic                    rd_step_ok;
+
+  function automatic logic [RingPosWidth-1:0] ring_pos(logic [RING_IDX_W:0] ptr,
+                                                       logic [RING_IDX_W-1:0] size);
+    return RingPosWidth'(ptr[RING_IDX_W-1:0]) + (ptr[RING_IDX_W] ? RingPosWidth'(size) : '0);
+  endfunction
+
+  assign rd_pos = ring_pos(ring_rd_q, ring_size_q);
+  assign rd_new_pos = ring_pos(wdata_ring_rd, ring_size_q);
+  assign wr_pos = ring_pos(ring_wr_i, ring_size_q);
+  assign rd_step_ok = (rd_pos <= wr_pos) ? (rd_new_pos >= rd_pos && rd_new_pos <= wr_pos)
+                                         : (rd_new_pos >= rd_pos || rd_new_pos <= wr_pos);
 
   always_comb begin
     value_ok = 1'b1;
-    if (sel_cce_llrs) begin
+    if (sel.cce_llrs) begin
       value_ok = (wdata_cce_llrs >= CCE_LLRS_W'(CCE_LLRS_MIN))
           && (wdata_cce_llrs <= CCE_LLRS_W'(CCE_LLRS_MAX)) && (wdata_cce_llrs[1:0] == 2'b00);
-    end else if (sel_n_cce) begin
+    end else if (sel.n_cce) begin
       value_ok = (wdata_n_cce <= NCceMax);
-    end else if (sel_size) begin
+    end else if (sel.size) begin
       value_ok = (wdata_size >= A_W'(A_MIN)) && (wdata_size <= A_W'(A_MAX));
-    end else if (sel_cand) begin
+    end else if (sel.cand) begin
       value_ok = (wdata_cand.al_log2 <= AlLog2Max);
-    end else if (sel_ring_rd) begin
-      value_ok = (wdata_ring_idx < ring_size_q);
+    end else if (sel.scan_start) begin
+      value_ok = (wdata_scan_start.al_log2 <= AlLog2Max);
+    end else if (sel.ring_rd) begin
+      value_ok = (wdata_ring_rd[RING_IDX_W-1:0] < ring_size_q) && rd_step_ok;
     end
   end
 
-  // Writes that depend on the state of other units
-  // A ring of size 0 never starts a burst, so the first ring set-up is accepted
-  // even when results already wait for it.
-  assign ring_idle    = dma_idle_i || (ring_size_q == '0 && axi_idle_i);
-  assign refused      = (sel_go && go_full_i) || ((sel_ring_base || sel_ring_size) && !ring_idle);
+  // ==========================================================================
+  // Read data, setup phase
+  // ==========================================================================
 
-  assign error        = access && (!mapped || (pwrite_i && (read_only || !value_ok || refused)));
-  assign write_ok     = write && !error;
-  assign pslverr_o    = error;
+  logic [APB_DATA_W-1:0] status;
+
+  // Tables padded to a power of two, so that unused indices read 0
+  logic [2**3-1:0][31:0] counter_padded;
+  cand_desc_t [2**CandIdxWidth-1:0] cand_padded;
+
+  assign counter_padded = $bits(counter_padded)'(counter);
+  assign cand_padded = $bits(cand_padded)'(cands);
+
+  always_comb begin
+    status = '0;
+    status[STATUS_BUSY] = busy_i;
+    status[STATUS_PENDING] = pending_i;
+    status[STATUS_VALID1:STATUS_VALID0] = valid_i;
+    status[STATUS_OWNED1:STATUS_OWNED0] = owned_i;
+    status[STATUS_FILL_DONE1:STATUS_FILL_DONE0] = fill_done_i;
+    status[STATUS_FILLING1:STATUS_FILLING0] = filling_i;
+    status[STATUS_AXI_IDLE] = axi_idle_i;
+    status[STATUS_RING_FULL] = ring_full_i;
+    status[STATUS_GO_FULL] = go_full_i;
+    status[STATUS_HALTED] = halt_q && axi_idle_i;
+  end
+
+  always_comb begin
+    read_data = '0;
+    case (1'b1)
+      sel.id:             read_data = BNG_ID;
+      sel.build: begin
+        read_data[0]     = ScanRegs;
+        read_data[3:1]   = 3'(NumCores);
+        read_data[31:16] = BNG_VERSION;
+      end
+      sel.ctrl:           read_data[CTRL_HALT] = halt_q;
+      sel.status:         read_data = status;
+      sel.irq_status: begin
+        read_data[IRQ_W-1:0]     = irq_latched_q;
+        read_data[IRQ_WATERMARK] = watermark_i;
+      end
+      sel.irq_enable:     read_data[IRQ_W-1:0] = irq_enable_q;
+      sel.occasion:       read_data[OCC_W-1:0] = occasion_i;
+      sel.cce_llrs:       read_data[CCE_LLRS_W-1:0] = cce_llrs_q;
+      sel.n_cce:          read_data[CCE_W-1:0] = n_cce_q;
+      sel.fill_len0:      read_data[STORE_LLR_IDX_W-1:0] = fill_len_i[0];
+      sel.fill_len1:      read_data[STORE_LLR_IDX_W-1:0] = fill_len_i[1];
+      sel.size:           read_data[A_W-1:0] = size_q[table_idx];
+      sel.rnti: begin
+        read_data[RNTI_W-1:0] = rntis.value[table_idx];
+        read_data[31]         = rntis.valid[table_idx];
+      end
+      sel.scan_al:        read_data[NUM_AL-1:0] = scan_al_mask;
+      sel.scan_size:      read_data[NUM_SIZES-1:0] = scan_size_mask;
+      sel.scan_threshold: read_data[MARGIN_W-2:0] = scan_threshold;
+      sel.scan_start:     read_data[$bits(scan_pos_t)-1:0] = scan_start;
+      sel.ring_base:      read_data[AXI_ADDR_W-1:6] = ring_base_q;
+      sel.ring_size:      read_data[RING_IDX_W-1:0] = ring_size_q;
+      sel.ring_wr:        read_data[RING_IDX_W:0] = ring_wr_i;
+      sel.ring_rd:        read_data[RING_IDX_W:0] = ring_rd_q;
+      sel.ring_watermark: read_data[RING_IDX_W-1:0] = ring_watermark_q;
+      sel.counter:        read_data = counter_padded[counter_idx];
+      sel.cand: begin
+        read_data[7:0]   = cand_padded[cand_idx].first_cce;
+        read_data[10:8]  = cand_padded[cand_idx].al_log2;
+        read_data[15:12] = cand_padded[cand_idx].size_mask;
+      end
+      default:            read_data = '0;
+    endcase
+  end
+
+  // Sampled every cycle. The address is stable from setup to the end of the
+  // access, so the access phase sees its own transfer's decode.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q       <= '0;
+      mapped_q    <= 1'b0;
+      read_only_q <= 1'b0;
+      value_ok_q  <= 1'b0;
+      read_data_q <= '0;
+    end else begin
+      sel_q       <= sel;
+      mapped_q    <= mapped;
+      read_only_q <= read_only;
+      value_ok_q  <= value_ok;
+      read_data_q <= read_data;
+    end
+  end
+
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
+
+  logic refused;
+  logic ring_idle;
+  logic ring_write;
+  logic error;
+  logic write_ok;
+
+  // Writes that depend on the state of other units are judged in the access
+  // cycle. A ring of size 0 never starts a burst, so the first ring set-up is
+  // accepted even when results already wait for it.
+  assign ring_idle = dma_idle_i || (ring_size_q == '0 && axi_idle_i);
+  assign ring_write = write && (sel_q.ring_base || sel_q.ring_size);
+  assign refused = (sel_q.go && go_full_i) || ((sel_q.ring_base || sel_q.ring_size) && !ring_idle);
+
+  assign error = access && (!mapped_q || (pwrite_i && (read_only_q || !value_ok_q || refused)));
+  assign pslverr_o = error;
+
+  // Only GO and the ring set-up can be refused by state, and they check it
+  // themselves. Every other write follows from the registered checks alone,
+  // which keeps the state of other units off the many write enables.
+  assign write_ok = write && mapped_q && !read_only_q && value_ok_q;
+
+  // Read data is driven only in a completed read without error
+  assign prdata_o = (access && !pwrite_i && !error) ? read_data_q : '0;
 
   // ==========================================================================
   // Pulses to the scheduler and DMA
   // ==========================================================================
 
-  assign go_o         = write_ok && sel_go;
-  assign go_buffer_o  = pwdata_i[GO_BUFFER];
-  assign go_reuse_o   = pwdata_i[GO_REUSE];
-  assign abort_o      = write_ok && sel_ctrl && pwdata_i[CTRL_ABORT];
-  assign discard_o[0] = write_ok && sel_ctrl && pwdata_i[CTRL_DISCARD0];
-  assign discard_o[1] = write_ok && sel_ctrl && pwdata_i[CTRL_DISCARD1];
-  assign ring_reset_o = write_ok && (sel_ring_base || sel_ring_size);
+  assign go_o = write_ok && sel_q.go && !go_full_i;
+  assign go_buffer_o = pwdata_i[GO_BUFFER];
+  assign go_reuse_o = pwdata_i[GO_REUSE];
+  assign abort_o = write_ok && sel_q.ctrl && pwdata_i[CTRL_ABORT];
+  assign discard_o[0] = write_ok && sel_q.ctrl && pwdata_i[CTRL_DISCARD0];
+  assign discard_o[1] = write_ok && sel_q.ctrl && pwdata_i[CTRL_DISCARD1];
+  assign ring_reset_o = write_ok && ring_write && ring_idle;
 
   // ==========================================================================
   // Control and ring registers
@@ -298,26 +442,26 @@ module bng_regs
       ring_rd_q        <= '0;
       ring_watermark_q <= '0;
     end else if (write_ok) begin
-      if (sel_ctrl) begin
+      if (sel_q.ctrl) begin
         halt_q <= pwdata_i[CTRL_HALT];
       end
-      if (sel_irq_enable) begin
+      if (sel_q.irq_enable) begin
         irq_enable_q <= pwdata_i[IRQ_W-1:0];
       end
-      if (sel_ring_base) begin
+      if (ring_reset_o && sel_q.ring_base) begin
         ring_base_q <= pwdata_i[AXI_ADDR_W-1:6];
       end
-      if (sel_ring_size) begin
+      if (ring_reset_o && sel_q.ring_size) begin
         ring_size_q <= pwdata_i[RING_IDX_W-1:0];
       end
 
       // A new ring starts empty, so the read pointer follows the DMA write pointer back to 0
-      if (sel_ring_base || sel_ring_size) begin
+      if (ring_reset_o) begin
         ring_rd_q <= '0;
-      end else if (sel_ring_rd) begin
-        ring_rd_q <= pwdata_i[RING_IDX_W:0];
+      end else if (sel_q.ring_rd) begin
+        ring_rd_q <= wdata_ring_rd;
       end
-      if (sel_ring_watermark) begin
+      if (sel_q.ring_watermark) begin
         ring_watermark_q <= pwdata_i[RING_IDX_W-1:0];
       end
     end
@@ -332,78 +476,92 @@ module bng_regs
       cce_llrs_q <= CCE_LLRS_W'(CCE_LLRS_RESET);
       n_cce_q    <= '0;
       size_q     <= {NUM_SIZES{SizeReset}};
-      rnti_q     <= '0;
-      cand_q     <= '0;
     end else if (write_ok) begin
-      if (sel_cce_llrs) begin
+      if (sel_q.cce_llrs) begin
         cce_llrs_q <= wdata_cce_llrs;
       end
-      if (sel_n_cce) begin
+      if (sel_q.n_cce) begin
         n_cce_q <= wdata_n_cce;
       end
-      if (sel_size) begin
+      if (sel_q.size) begin
         size_q[table_idx] <= wdata_size;
-      end
-      if (sel_rnti) begin
-        rnti_q.value[table_idx] <= pwdata_i[RNTI_W-1:0];
-        rnti_q.valid[table_idx] <= pwdata_i[31];
-      end
-      if (sel_cand) begin
-        cand_q[cand_idx] <= wdata_cand;
       end
     end
   end
 
-  // Scan settings exist in the scan build only and read as their reset values elsewhere
-  if (Build == BUILD_SCAN) begin : gen_scan_regs
-    logic [NUM_AL-1:0] scan_al_mask_q;
-    logic [NUM_SIZES-1:0] scan_size_mask_q;
-    logic [MARGIN_W-2:0] scan_threshold_q;
-    scan_pos_t scan_start_q;
+  // RNTIs and candidates exist in the ue build only, scan settings in the scan
+  // build only. Each reads as 0 in the configuration of the other build.
+  if (UeRegs) begin : gen_ue_regs
+    rnti_table_t                rnti_q;
+    cand_desc_t  [NUM_CAND-1:0] cand_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rnti_q <= '0;
+        cand_q <= '0;
+      end else if (write_ok) begin
+        if (sel_q.rnti) begin
+          rnti_q.value[table_idx] <= pwdata_i[RNTI_W-1:0];
+          rnti_q.valid[table_idx] <= pwdata_i[31];
+        end
+        if (sel_q.cand) begin
+          cand_q[cand_idx] <= wdata_cand;
+        end
+      end
+    end
+
+    assign rntis          = rnti_q;
+    assign cands          = cand_q;
+    assign scan_al_mask   = '0;
+    assign scan_size_mask = '0;
+    assign scan_threshold = '0;
+    assign scan_start     = '0;
+  end else begin : gen_scan_regs
+    logic      [   NUM_AL-1:0] scan_al_mask_q;
+    logic      [NUM_SIZES-1:0] scan_size_mask_q;
+    logic      [ MARGIN_W-2:0] scan_threshold_q;
+    scan_pos_t                 scan_start_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         scan_al_mask_q   <= ScanAlMaskReset;
         scan_size_mask_q <= ScanSizeMaskReset;
         scan_threshold_q <= '0;
-        scan_start_q     <= '0;
+        scan_start_q     <= ScanStartReset;
       end else if (write_ok) begin
-        if (sel_scan_al) begin
+        if (sel_q.scan_al) begin
           scan_al_mask_q <= pwdata_i[NUM_AL-1:0];
         end
-        if (sel_scan_size) begin
+        if (sel_q.scan_size) begin
           scan_size_mask_q <= pwdata_i[NUM_SIZES-1:0];
         end
-        if (sel_scan_threshold) begin
+        if (sel_q.scan_threshold) begin
           scan_threshold_q <= pwdata_i[MARGIN_W-2:0];
         end
-        if (sel_scan_start) begin
-          scan_start_q <= pwdata_i[$bits(scan_pos_t)-1:0];
+        if (sel_q.scan_start) begin
+          scan_start_q <= wdata_scan_start;
         end
       end
     end
 
+    assign rntis          = '0;
+    assign cands          = '0;
     assign scan_al_mask   = scan_al_mask_q;
     assign scan_size_mask = scan_size_mask_q;
     assign scan_threshold = scan_threshold_q;
     assign scan_start     = scan_start_q;
-  end else begin : gen_no_scan_regs
-    assign scan_al_mask   = ScanAlMaskReset;
-    assign scan_size_mask = ScanSizeMaskReset;
-    assign scan_threshold = '0;
-    assign scan_start     = '0;
   end
 
   assign live_cfg_o = '{
           cce_llrs: cce_llrs_q,
           n_cce: n_cce_q,
           sizes: size_q,
-          rntis: rnti_q,
+          rntis: rntis,
           scan_al_mask: scan_al_mask,
           scan_size_mask: scan_size_mask,
           scan_threshold: scan_threshold,
           scan_start: scan_start,
-          cands: cand_q
+          cands: cands
       };
 
   // ==========================================================================
@@ -425,7 +583,7 @@ module bng_regs
     logic [31:0] value_q;
 
     // A write clears the counter and the same cycle's increment is kept, so no event is lost
-    assign clear = write_ok && sel_counter && (int'(counter_idx) == i);
+    assign clear = write_ok && sel_q.counter && (int'(counter_idx) == i);
     assign sum   = {1'b0, clear ? 32'd0 : value_q} + 33'(count_amount[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -437,6 +595,26 @@ module bng_regs
     end
 
     assign counter[i] = value_q;
+
+    // Saturation is out of reach in simulation, so these carry its check
+    `BNG_ASSERT(Saturates, (value_q == '1 && !clear) |=> value_q == '1)
+
+`ifdef BNG_ASSERT_ON
+    logic [31:0] previous_q;
+    logic        cleared_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        previous_q <= '0;
+        cleared_q  <= 1'b1;
+      end else begin
+        previous_q <= value_q;
+        cleared_q  <= clear;
+      end
+    end
+
+    `BNG_ASSERT(NeverWraps, cleared_q || value_q >= previous_q)
+`endif
   end
 
   // ==========================================================================
@@ -456,7 +634,7 @@ module bng_regs
 
     // WATERMARK is a level from the DMA and has no clear
     irq_clear = '0;
-    if (write_ok && sel_irq_status) begin
+    if (write_ok && sel_q.irq_status) begin
       irq_clear = pwdata_i[IRQ_W-1:0];
       irq_clear[IRQ_WATERMARK] = 1'b0;
     end
@@ -476,80 +654,7 @@ module bng_regs
     end
   end
 
-  assign irq_o = irq_q;
-
-  // ==========================================================================
-  // Read data
-  // ==========================================================================
-
-  logic [APB_DATA_W-1:0] status;
-  logic [APB_DATA_W-1:0] read_data;
-
-  // Tables padded to a power of two, so that unused indices read 0
-  logic [2**3-1:0][31:0] counter_padded;
-  cand_desc_t [2**CandIdxWidth-1:0] cand_padded;
-
-  assign counter_padded = $bits(counter_padded)'(counter);
-  assign cand_padded = $bits(cand_padded)'(cand_q);
-
-  always_comb begin
-    status = '0;
-    status[STATUS_BUSY] = busy_i;
-    status[STATUS_PENDING] = pending_i;
-    status[STATUS_VALID1:STATUS_VALID0] = valid_i;
-    status[STATUS_OWNED1:STATUS_OWNED0] = owned_i;
-    status[STATUS_FILL_DONE1:STATUS_FILL_DONE0] = fill_done_i;
-    status[STATUS_FILLING1:STATUS_FILLING0] = filling_i;
-    status[STATUS_AXI_IDLE] = axi_idle_i;
-    status[STATUS_RING_FULL] = ring_full_i;
-    status[STATUS_GO_FULL] = go_full_i;
-    status[STATUS_HALTED] = halt_q && axi_idle_i;
-  end
-
-  always_comb begin
-    read_data = '0;
-    case (1'b1)
-      sel_id:             read_data = BNG_ID;
-      sel_build: begin
-        read_data[0]     = (Build == BUILD_SCAN);
-        read_data[3:1]   = 3'(NumCores);
-        read_data[31:16] = BNG_VERSION;
-      end
-      sel_ctrl:           read_data[CTRL_HALT] = halt_q;
-      sel_status:         read_data = status;
-      sel_irq_status:     read_data[IRQ_W-1:0] = irq_status;
-      sel_irq_enable:     read_data[IRQ_W-1:0] = irq_enable_q;
-      sel_occasion:       read_data[OCC_W-1:0] = occasion_i;
-      sel_cce_llrs:       read_data[CCE_LLRS_W-1:0] = cce_llrs_q;
-      sel_n_cce:          read_data[CCE_W-1:0] = n_cce_q;
-      sel_fill_len0:      read_data[STORE_LLR_IDX_W-1:0] = fill_len_i[0];
-      sel_fill_len1:      read_data[STORE_LLR_IDX_W-1:0] = fill_len_i[1];
-      sel_size:           read_data[A_W-1:0] = size_q[table_idx];
-      sel_rnti: begin
-        read_data[RNTI_W-1:0] = rnti_q.value[table_idx];
-        read_data[31]         = rnti_q.valid[table_idx];
-      end
-      sel_scan_al:        read_data[NUM_AL-1:0] = scan_al_mask;
-      sel_scan_size:      read_data[NUM_SIZES-1:0] = scan_size_mask;
-      sel_scan_threshold: read_data[MARGIN_W-2:0] = scan_threshold;
-      sel_scan_start:     read_data[$bits(scan_pos_t)-1:0] = scan_start;
-      sel_ring_base:      read_data[AXI_ADDR_W-1:6] = ring_base_q;
-      sel_ring_size:      read_data[RING_IDX_W-1:0] = ring_size_q;
-      sel_ring_wr:        read_data[RING_IDX_W:0] = ring_wr_i;
-      sel_ring_rd:        read_data[RING_IDX_W:0] = ring_rd_q;
-      sel_ring_watermark: read_data[RING_IDX_W-1:0] = ring_watermark_q;
-      sel_counter:        read_data = counter_padded[counter_idx];
-      sel_cand: begin
-        read_data[7:0]   = cand_padded[cand_idx].first_cce;
-        read_data[10:8]  = cand_padded[cand_idx].al_log2;
-        read_data[15:12] = cand_padded[cand_idx].size_mask;
-      end
-      default:            read_data = '0;
-    endcase
-  end
-
-  // Read data is driven only in a completed read without error
-  assign prdata_o         = (access && !pwrite_i && !error) ? read_data : '0;
+  assign irq_o            = irq_q;
 
   // ==========================================================================
   // Outputs to the DMA
@@ -565,26 +670,30 @@ module bng_regs
   // Assertions
   // ==========================================================================
 
-  // Strobes, protection and reserved write bits. Skipped jobs can exceed
-  // count_inc_t.skipped, so they arrive on their own wider input.
+  // Strobes, protection, reserved write bits and the fields of the other
+  // build. Skipped jobs come from the scheduler on their own input.
   logic unused_inputs;
-  assign unused_inputs = ^{pstrb_i, pprot_i, pwdata_i, count_i.skipped};
+  assign unused_inputs = ^{pstrb_i, pprot_i, pwdata_i, wdata_cand, wdata_scan_start, count_i.skipped};
 
   `BNG_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
   `BNG_ASSERT(ApbSetupThenAccess, (psel_i && !penable_i) |=> (psel_i && penable_i))
-  `BNG_ASSERT(ApbStableInAccess, (psel_i && !penable_i) |=> ($stable(paddr_i) && $stable(pwrite_i)
+  `BNG_ASSERT(ApbStableInAccess, (psel_i && penable_i) |-> ($stable(paddr_i) && $stable(pwrite_i)
                                  && $stable(pwdata_i)))
+  `BNG_ASSERT(DecodeOfThisTransfer, access |-> sel_q == sel)
   `BNG_ASSERT(ErrorOnlyInAccess, pslverr_o |-> (psel_i && penable_i && pready_o))
   `BNG_ASSERT(GoOnlyWhenRoom, go_o |-> !go_full_i)
   `BNG_ASSERT(RingResetOnlyWhenIdle, ring_reset_o |-> ring_idle)
-  `BNG_ASSERT(ScanRegsRefusedInUe, (access && sel_scan_any && (Build == BUILD_UE)) |-> pslverr_o)
+  `BNG_ASSERT(WriteOnlyWithoutError, (write_ok && !sel_q.go && !ring_write) |-> !pslverr_o)
+  `BNG_ASSERT(AcceptedGoOrRingWithoutError, (go_o || ring_reset_o) |-> !pslverr_o)
+  `BNG_ASSERT(RefusedGoOrRingNoEffect, (write && refused) |-> (!go_o && !ring_reset_o))
+  `BNG_ASSERT(
+      OtherBuildRefused,
+      (access && (((sel_q.rnti || sel_q.cand) && ScanRegs) || ((sel_q.scan_al || sel_q.scan_size || sel_q.scan_threshold || sel_q.scan_start) && UeRegs))) |-> pslverr_o)
   `BNG_ASSERT(RingRdBelowSize, (ring_size_q != '0) |-> (ring_rd_q[RING_IDX_W-1:0] < ring_size_q))
-  `BNG_ASSERT_ONEHOT0(OneSelect, {sel_id, sel_build, sel_ctrl, sel_go, sel_status, sel_irq_status,
-                                  sel_irq_enable, sel_occasion, sel_cce_llrs, sel_n_cce,
-                                  sel_fill_len0, sel_fill_len1, sel_size, sel_rnti, sel_scan_al,
-                                  sel_scan_size, sel_scan_threshold, sel_scan_start, sel_ring_base,
-                                  sel_ring_size, sel_ring_wr, sel_ring_rd, sel_ring_watermark,
-                                  sel_counter, sel_cand})
+  `BNG_ASSERT(
+      RingRdNotPastWr,
+      (ring_size_q != '0) |-> ((rd_pos <= wr_pos) ? (wr_pos - rd_pos <= RingPosWidth'(ring_size_q)) : (rd_pos - wr_pos >= RingPosWidth'(ring_size_q))))
+  `BNG_ASSERT_ONEHOT0(OneSelect, sel)
   `BNG_ASSERT_KNOWN(ReadyKnown, pready_o)
   `BNG_ASSERT_KNOWN(ErrorKnown, pslverr_o)
   `BNG_ASSERT_KNOWN(GoKnown, go_o)

@@ -9,9 +9,7 @@ module bng_sched
 #(
     parameter build_e      Build    = BUILD_UE,
     parameter int unsigned NumCores = 1,
-    // Skipped jobs reach 192 (48 candidates x 4 sizes), more than
-    // count_inc_t.skipped holds.
-    parameter int unsigned SkippedW = 8
+    parameter int unsigned SkippedW = SKIPPED_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -67,6 +65,10 @@ module bng_sched
   localparam int unsigned WriteDrain = 2;
   localparam int unsigned NumWrite = 3;
   localparam int unsigned CountLeaves = 2 ** $clog2(NUM_CAND);
+  localparam int unsigned SlotW = $clog2(EndSlots);
+
+  // First position of the scan order: AL 16, CCE 0, size 0
+  localparam scan_pos_t ScanFirst = '{al_log2: AL_LOG2_W'(NUM_AL - 1), cce: '0, size_idx: '0};
 
   // ==========================================================================
   // Occasion state
@@ -90,6 +92,7 @@ module bng_sched
   logic        [ NUM_CAND-1:0] drain_skipped_q;
   logic        [ NUM_CAND-1:0] drain_invalid_q;
   logic        [ SkippedW-1:0] drain_skipped_jobs_q;
+  scan_pos_t                   drain_next_q;
 
   logic        [OutstandW-1:0] outstanding_q;
   logic        [          7:0] decodes_q;
@@ -103,6 +106,7 @@ module bng_sched
   // ==========================================================================
 
   logic                        start;
+  logic                        pend_ready;
   logic                        cancel;
   logic                        stop;
   logic                        run_end;
@@ -118,12 +122,18 @@ module bng_sched
   logic        [ SkippedW-1:0] enum_skipped_jobs;
   logic        [ NUM_CAND-1:0] enum_invalid;
   logic                        enum_short_fill;
+  scan_pos_t                   enum_next;
+  logic                        enum_limit;
+
+  logic        [ NUM_CAND-1:0] cancel_skipped;
+  logic        [ SkippedW-1:0] cancel_skipped_jobs;
+  scan_pos_t                   cancel_next;
 
   // A fill that starts in this cycle wins over the occasion start, which
   // then waits for the fill to end.
   assign start = pend_valid_q && !go_i && !abort_i &&
                  !filling_i[pend_buffer_q] && !fill_start_i[pend_buffer_q] &&
-                 (valid_i[pend_buffer_q] || pend_reuse_q);
+                 (valid_i[pend_buffer_q] || pend_reuse_q) && pend_ready;
 
   assign cancel = pend_valid_q && (go_i || abort_i);
   assign stop = run_valid_q && (start || abort_i);
@@ -186,6 +196,24 @@ module bng_sched
     return sum[0];
   endfunction
 
+  function automatic logic [SIZE_IDX_W-1:0] scan_lowest_size(logic [NUM_SIZES-1:0] mask);
+    logic [SIZE_IDX_W-1:0] index;
+    index = '0;
+    for (int i = NUM_SIZES - 1; i >= 0; i--) begin
+      if (mask[i]) index = SIZE_IDX_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [AL_LOG2_W-1:0] scan_highest_al(logic [NUM_AL-1:0] mask);
+    logic [AL_LOG2_W-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < NUM_AL; i++) begin
+      if (mask[i]) index = AL_LOG2_W'(i);
+    end
+    return index;
+  endfunction
+
   // The abandoned and aborted flags mark an occasion that still had jobs to
   // issue when it was stopped.
   always_comb begin
@@ -193,6 +221,7 @@ module bng_sched
     run_status[END_ABANDONED]  = stop && start && enum_remaining;
     run_status[END_ABORTED]    = stop && abort_i && enum_remaining;
     run_status[END_SHORT_FILL] = enum_short_fill;
+    run_status[END_SCAN_LIMIT] = enum_limit;
     run_status[END_REUSED]     = run_reuse_q;
   end
 
@@ -205,31 +234,34 @@ module bng_sched
     wr_valid[WriteCancel]                      = cancel;
     wr_info[WriteCancel].occasion              = occasion_q;
     wr_info[WriteCancel].status[END_CANCELLED] = 1'b1;
-    for (int unsigned c = 0; c < NUM_CAND; c++) begin
-      wr_info[WriteCancel].skipped[c] = |pend_cfg_q.cands[c].size_mask;
-    end
-    wr_skipped_jobs[WriteCancel] = count_sizes(pend_cfg_q.cands);
+    wr_info[WriteCancel].skipped               = cancel_skipped;
+    wr_info[WriteCancel].scan_next             = cancel_next;
+    wr_skipped_jobs[WriteCancel]               = cancel_skipped_jobs;
 
     // Running occasion that ends with no job outstanding
-    wr_valid[WriteRun]           = run_record;
-    wr_info[WriteRun].occasion   = run_occ_q;
-    wr_info[WriteRun].status     = run_status;
-    wr_info[WriteRun].decodes    = run_holds ? decodes_next : '0;
-    wr_info[WriteRun].early      = run_holds ? early_next : '0;
-    wr_info[WriteRun].skipped    = enum_skipped;
-    wr_info[WriteRun].invalid    = enum_invalid;
-    wr_skipped_jobs[WriteRun]    = enum_skipped_jobs;
+    wr_valid[WriteRun]                         = run_record;
+    wr_info[WriteRun].occasion                 = run_occ_q;
+    wr_info[WriteRun].status                   = run_status;
+    wr_info[WriteRun].decodes                  = run_holds ? decodes_next : '0;
+    wr_info[WriteRun].early                    = run_holds ? early_next : '0;
+    wr_info[WriteRun].skipped                  = enum_skipped;
+    wr_info[WriteRun].invalid                  = enum_invalid;
+    wr_info[WriteRun].scan_next                = enum_next;
+    wr_skipped_jobs[WriteRun]                  = enum_skipped_jobs;
 
     // Stopped occasion whose last job has reported
-    wr_valid[WriteDrain]         = drain_record;
-    wr_info[WriteDrain].occasion = drain_occ_q;
-    wr_info[WriteDrain].status   = drain_status_q;
-    wr_info[WriteDrain].decodes  = decodes_next;
-    wr_info[WriteDrain].early    = early_next;
-    wr_info[WriteDrain].skipped  = drain_skipped_q;
-    wr_info[WriteDrain].invalid  = drain_invalid_q;
-    wr_skipped_jobs[WriteDrain]  = drain_skipped_jobs_q;
+    wr_valid[WriteDrain]                       = drain_record;
+    wr_info[WriteDrain].occasion               = drain_occ_q;
+    wr_info[WriteDrain].status                 = drain_status_q;
+    wr_info[WriteDrain].decodes                = decodes_next;
+    wr_info[WriteDrain].early                  = early_next;
+    wr_info[WriteDrain].skipped                = drain_skipped_q;
+    wr_info[WriteDrain].invalid                = drain_invalid_q;
+    wr_info[WriteDrain].scan_next              = drain_next_q;
+    wr_skipped_jobs[WriteDrain]                = drain_skipped_jobs_q;
   end
+
+  end_info_t endq_info;
 
   bng_sched_endq #(
       .Depth    (EndSlots),
@@ -242,7 +274,7 @@ module bng_sched
       .wr_info_i          (wr_info),
       .wr_skipped_jobs_i  (wr_skipped_jobs),
       .end_valid_o        (end_valid_o),
-      .end_o              (end_o),
+      .end_o              (endq_info),
       .end_ready_i        (end_ready_i),
       .head_occasion_o    (head_occ),
       .emit_o             (emit),
@@ -283,6 +315,194 @@ module bng_sched
         .invalid_o       (enum_invalid),
         .short_fill_o    (enum_short_fill)
     );
+
+    assign enum_next  = '0;
+    assign enum_limit = 1'b0;
+
+    // A cancelled GO skips every candidate with a payload size
+    always_comb begin
+      for (int unsigned c = 0; c < NUM_CAND; c++) begin
+        cancel_skipped[c] = |pend_cfg_q.cands[c].size_mask;
+      end
+    end
+
+    assign cancel_skipped_jobs = count_sizes(pend_cfg_q.cands);
+    assign cancel_next         = '0;
+    assign pend_ready          = 1'b1;
+    assign end_o               = endq_info;
+
+  end else begin : gen_scan_enum
+    scan_pos_t                pend_first_q;
+    logic                     pend_empty_q;
+    scan_pos_t                go_first;
+    logic                     go_empty;
+    logic      [SkippedW-1:0] pend_left;
+    logic      [SkippedW-1:0] pend_left_q;
+    logic                     pend_counted_q;
+    logic      [SkippedW-1:0] scan_skipped;
+    logic      [SkippedW-1:0] scan_invalid;
+
+    // First position at or after SCAN_START, found at the GO write
+    always_comb begin
+      logic [2**AL_LOG2_W-1:0] room;
+      logic [      NUM_AL-1:0] lower;
+      logic [   AL_LOG2_W-1:0] al;
+      logic [       CCE_W-1:0] starts;
+      logic [         CCE_W:0] index;
+      logic                    aligned;
+      logic                    same_start;
+      logic [   NUM_SIZES-1:0] sizes_from;
+      logic [  SIZE_IDX_W-1:0] first_size;
+      logic [  SIZE_IDX_W-1:0] from_size;
+
+      al   = live_cfg_i.scan_start.al_log2;
+      room = '0;
+      for (int unsigned a = 0; a < NUM_AL; a++) begin
+        room[a]  = live_cfg_i.scan_al_mask[a] && (live_cfg_i.n_cce >> a) != '0;
+        lower[a] = room[a] && AL_LOG2_W'(a) < al;
+      end
+      for (int unsigned s = 0; s < NUM_SIZES; s++) begin
+        sizes_from[s] = live_cfg_i.scan_size_mask[s] &&
+                        SIZE_IDX_W'(s) >= live_cfg_i.scan_start.size_idx;
+      end
+      first_size = scan_lowest_size(live_cfg_i.scan_size_mask);
+      from_size  = scan_lowest_size(sizes_from);
+
+      starts     = live_cfg_i.n_cce >> al;
+      aligned    = (live_cfg_i.scan_start.cce & ((CCE_W'(1) << al) - CCE_W'(1))) == '0;
+      same_start = aligned && sizes_from != '0;
+      index      = (CCE_W + 1)'(live_cfg_i.scan_start.cce >> al) + (CCE_W + 1)'(!same_start);
+
+      go_empty   = 1'b0;
+      go_first   = ScanFirst;
+      if (live_cfg_i.scan_size_mask == '0) begin
+        go_empty = 1'b1;
+      end else if (room[al] && index < (CCE_W + 1)'(starts)) begin
+        go_first.al_log2  = al;
+        go_first.cce      = CCE_W'(index << al);
+        go_first.size_idx = same_start ? from_size : first_size;
+      end else if (lower != '0) begin
+        go_first.al_log2  = scan_highest_al(lower);
+        go_first.cce      = '0;
+        go_first.size_idx = first_size;
+      end else begin
+        go_empty = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (go_i) begin
+        pend_first_q <= go_first;
+        pend_empty_q <= go_empty;
+      end
+    end
+
+    // Positions from the first one to the end of the order
+    always_comb begin
+      logic [         2:0] sizes;
+      logic [         2:0] below;
+      logic [SkippedW-1:0] starts;
+      logic [SkippedW-1:0] total;
+
+      sizes = '0;
+      below = '0;
+      for (int unsigned s = 0; s < NUM_SIZES; s++) begin
+        sizes += 3'(pend_cfg_q.scan_size_mask[s]);
+        if (SIZE_IDX_W'(s) < pend_first_q.size_idx) begin
+          below += 3'(pend_cfg_q.scan_size_mask[s]);
+        end
+      end
+
+      total = '0;
+      for (int unsigned a = 0; a < NUM_AL; a++) begin
+        starts = SkippedW'(pend_cfg_q.n_cce >> a);
+        if (pend_cfg_q.scan_al_mask[a] && AL_LOG2_W'(a) < pend_first_q.al_log2) begin
+          total += starts * SkippedW'(sizes);
+        end
+      end
+      starts = SkippedW'(pend_cfg_q.n_cce >> pend_first_q.al_log2) -
+               SkippedW'(pend_first_q.cce >> pend_first_q.al_log2);
+      total += starts * SkippedW'(sizes) - SkippedW'(below);
+
+      pend_left = pend_empty_q ? '0 : total;
+    end
+
+    // The count takes the cycle after the GO, so the occasion starts a cycle
+    // later. A cancel comes from a later APB transfer and always finds it.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_counted_q <= 1'b1;
+      end else begin
+        pend_counted_q <= !go_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pend_left_q <= pend_left;
+    end
+
+    assign pend_ready = pend_counted_q;
+
+    bng_sched_scan #(
+        .NumCores (NumCores),
+        .JobCountW(SkippedW)
+    ) u_enum (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .start_i         (start),
+        .start_cfg_i     (pend_cfg_q),
+        .start_first_i   (pend_first_q),
+        .start_empty_i   (pend_empty_q),
+        .start_left_i    (pend_left_q),
+        .start_fill_len_i(fill_len_i[pend_buffer_q]),
+        .run_occasion_i  (run_occ_q),
+        .run_buffer_i    (run_buffer_q),
+        .issue_i         (issue),
+        .flush_i         (stop),
+        .chan_release_i  (chan_release_i),
+        .job_valid_o     (job_valid_o),
+        .job_o           (job_o),
+        .job_ready_i     (job_ready_i),
+        .offer_o         (enum_offer),
+        .remaining_o     (enum_remaining),
+        .skipped_o       (scan_skipped),
+        .invalid_o       (scan_invalid),
+        .next_o          (enum_next),
+        .limit_o         (enum_limit),
+        .short_fill_o    (enum_short_fill)
+    );
+
+    // Scan end records carry counts where the ue build has masks
+    assign enum_skipped        = NUM_CAND'(scan_skipped);
+    assign enum_skipped_jobs   = scan_skipped;
+    assign enum_invalid        = NUM_CAND'(scan_invalid);
+
+    assign cancel_skipped      = NUM_CAND'(pend_left_q);
+    assign cancel_skipped_jobs = pend_left_q;
+    assign cancel_next         = pend_empty_q ? ScanFirst : pend_first_q;
+
+    // The end queue keeps no position, so it is held here per end slot
+    scan_pos_t [EndSlots-1:0] end_next_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        end_next_q <= '0;
+      end else begin
+        for (int unsigned port = 0; port < NumWrite; port++) begin
+          if (wr_valid[port]) begin
+            end_next_q[wr_info[port].occasion[SlotW-1:0]] <= wr_info[port].scan_next;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      end_o           = endq_info;
+      end_o.scan_next = end_next_q[head_occ[SlotW-1:0]];
+    end
+
+    `BNG_ASSERT(CancelAfterCount, cancel |-> pend_counted_q)
+    `BNG_ASSERT(ScanStartInRange, go_i |-> int'(live_cfg_i.scan_start.al_log2) < NUM_AL)
   end
 
   // ==========================================================================
@@ -305,6 +525,7 @@ module bng_sched
       drain_skipped_q      <= '0;
       drain_invalid_q      <= '0;
       drain_skipped_jobs_q <= '0;
+      drain_next_q         <= '0;
       outstanding_q        <= '0;
       decodes_q            <= '0;
       early_q              <= '0;
@@ -339,6 +560,7 @@ module bng_sched
         drain_skipped_q      <= enum_skipped;
         drain_invalid_q      <= enum_invalid;
         drain_skipped_jobs_q <= enum_skipped_jobs;
+        drain_next_q         <= enum_next;
       end else if (drain_record) begin
         drain_valid_q <= 1'b0;
       end

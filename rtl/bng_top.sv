@@ -7,7 +7,11 @@
 module bng_top
   import bng_pkg::*;
 #(
+`ifdef BNG_BUILD_SCAN
+    parameter build_e      Build    = BUILD_SCAN,
+`else
     parameter build_e      Build    = BUILD_UE,
+`endif
     parameter int unsigned NumCores = 1
 ) (
     input logic clk_i,
@@ -56,7 +60,7 @@ module bng_top
     output logic irq_o
 );
 
-  localparam int unsigned SkippedW = 8;
+  localparam int unsigned SkippedW = SKIPPED_W;
 
   if (NumCores < 1 || NumCores > NUM_CORES) begin : gen_bad_cores
     $error("bng_top: NumCores must be 1 or 2");

@@ -63,6 +63,7 @@
 #define BNG_RESET_SIZE              12u
 #define BNG_RESET_SCAN_AL_MASK      0x1Fu
 #define BNG_RESET_SCAN_SIZE_MASK    0x1u
+#define BNG_RESET_SCAN_START        0x1000u
 
 /* ============================================================================
  * Sizes and ranges
@@ -167,7 +168,7 @@
 #define BNG_SIZE_MASK               0x000000FFu
 
 /* ============================================================================
- * RNTIn
+ * RNTIn (ue build only)
  * ============================================================================ */
 
 #define BNG_RNTI_VALUE_SHIFT        0u
@@ -190,6 +191,9 @@
 #define BNG_SCAN_POS_AL_MASK        0x00001C00u
 #define BNG_SCAN_POS_MASK           0x00001FFFu
 
+/* First position of the scan order: AL 16, CCE 0, size 0 */
+#define BNG_SCAN_POS_FIRST          0x00001000u
+
 /* ============================================================================
  * Ring registers
  * ============================================================================ */
@@ -204,7 +208,7 @@
 #define BNG_RING_PTR_MASK           0x0001FFFFu
 
 /* ============================================================================
- * CANDi
+ * CANDi (ue build only)
  * ============================================================================ */
 
 #define BNG_CAND_CCE_SHIFT          0u
@@ -294,6 +298,7 @@
 #define BNG_END_W_SCAN_SKIPPED      2u
 #define BNG_END_W_SCAN_NEXT         3u
 #define BNG_END_W_SCAN_INVALID      4u
+#define BNG_END_SCAN_NEXT_MASK      0x00001FFFu
 
 /* ============================================================================
  * Field helpers
@@ -325,6 +330,14 @@ static inline uint32_t bng_rnti(uint32_t value, int valid)
 static inline uint32_t bng_go(uint32_t buffer, int reuse)
 {
     return (buffer & BNG_GO_BUFFER_MASK) | (reuse ? BNG_GO_REUSE : 0u);
+}
+
+static inline uint32_t bng_scan_pos(uint32_t al_log2, uint32_t cce,
+                                    uint32_t size_idx)
+{
+    return bng_put(al_log2, BNG_SCAN_POS_AL_MASK, BNG_SCAN_POS_AL_SHIFT) |
+           bng_put(cce, BNG_SCAN_POS_CCE_MASK, BNG_SCAN_POS_CCE_SHIFT) |
+           bng_put(size_idx, BNG_SCAN_POS_SIZE_MASK, BNG_SCAN_POS_SIZE_SHIFT);
 }
 
 static inline uint32_t bng_ring_addr(uint32_t ring_base, uint32_t index)
