@@ -157,7 +157,7 @@ finished node.
 
 * The root's LLRs are the N channel LLRs, shared by all paths.
 * Left child l of v (size S): alpha_l[i] = f(alpha_v[i], alpha_v[i + S/2]) for
-  i < S/2, with f(a, b) = sign(a) sign(b) min(|a|, |b|), where sign(0) = +1.
+  i < S/2, with f(a, b) = sign(a) sign(b) min(\|a\|, \|b\|), where sign(0) = +1.
 * Right child r of v: alpha_r[i] = sat(alpha_v[i + S/2] + (1 - 2 beta_l[i])
   alpha_v[i]), where sat clips to [-127, +127].
 * When both children are done, beta_v = (beta_l XOR beta_r, beta_r), the first
@@ -172,7 +172,7 @@ and the child has S/2 entries.
 =============
 
 Each path p has a metric M_p. The penalty of deciding bit b against LLR a is
-|a| when b differs from HD(a) and 0 otherwise. A leaf rule produces, for each
+\|a\| when b differs from HD(a) and 0 otherwise. A leaf rule produces, for each
 path, the codeword bits x (to the partial sums) and the information bits u of
 the leaf (to the CRC and the decided bits). For a leaf of size Nv,
 u = x G_Nv, where G_Nv is the n-fold Kronecker power of F = [[1, 0], [1, 1]];
@@ -185,7 +185,7 @@ The alpha values below are the path's own leaf LLRs.
 ---------
 
 x = 0. Every active path adds the penalty of every entry:
-M_p += sum of |alpha[i]| over alpha[i] < 0. There is no selection, and the
+M_p += sum of \|alpha[i]\| over alpha[i] < 0. There is no selection, and the
 metrics are not renormalized afterwards.
 
 8.2 Single Bit
@@ -199,18 +199,18 @@ x = u = the chosen bit.
 -------
 
 Each active path gives two candidates: x = all zeros with M_p + sum of
-|alpha[i]| over alpha[i] < 0 (choice 0), and x = all ones with M_p + sum of
-|alpha[i]| over alpha[i] > 0 (choice 1). One selection round follows. The one
+\|alpha[i]\| over alpha[i] < 0 (choice 0), and x = all ones with M_p + sum of
+\|alpha[i]\| over alpha[i] > 0 (choice 1). One selection round follows. The one
 information bit is u_(Nv-1) = the chosen x value.
 
 8.4 RATE1
 ---------
 
-Each path starts from beta = HD(alpha). Its positions are ordered by |alpha[i]|
+Each path starts from beta = HD(alpha). Its positions are ordered by \|alpha[i]\|
 ascending, ties by position ascending, giving i_1, i_2 and so on. For
 t = 1 to R = min(L - 1, Nv) there is one selection round. In round t each
 active path gives two candidates: keep (choice 0, metric unchanged) and flip
-beta[i_t] (choice 1, metric + |alpha[i_t]|). A survivor inherits its parent's
+beta[i_t] (choice 1, metric + \|alpha[i_t]\|). A survivor inherits its parent's
 beta, order and alpha, with the flip applied if it chose 1. After round R,
 x = beta.
 
@@ -219,9 +219,9 @@ x = beta.
 
 Each path starts from beta = HD(alpha) with parity gamma = XOR of beta, and
 orders its positions as for RATE1. It first adds the parity penalty,
-M_p += gamma |alpha[i_1]|, with no selection. Let R = min(L, Nv). For t = 2 to
+M_p += gamma \|alpha[i_1]\|, with no selection. Let R = min(L, Nv). For t = 2 to
 R there is one selection round: keep (choice 0, metric unchanged) and flip
-beta[i_t] (choice 1, metric + |alpha[i_t]| + (1 - 2 gamma) |alpha[i_1]|, and
+beta[i_t] (choice 1, metric + \|alpha[i_t]\| + (1 - 2 gamma) \|alpha[i_1]\|, and
 gamma of that child becomes gamma XOR 1). After the last round each path sets
 beta[i_1] = beta[i_1] XOR gamma, which makes the parity even, and x = beta.
 Because i_1 carries the parity, an SPC leaf has R - 1 selection rounds.
@@ -320,11 +320,14 @@ least SCAN_THRESHOLD.
 13. Double-Precision Model
 ==========================
 
-The double-precision model takes the channel LLRs before quantization, as real
-numbers, and combines repetitions by plain addition. Punctured positions are 0
-and shortened positions are +infinity (a large constant, 1e30). f, g and the
-metrics are computed in double precision without saturation or
-renormalization. Labels, leaf set, order of rounds, tie rules (compared as
+The double-precision model is the plain CA-SCL reference that the accuracy
+target is measured against. It walks only RATE0 leaves of any size and
+single-bit leaves, which is SC list decoding bit by bit, so its accuracy does
+not rest on the fast leaves of section 8. It takes the channel LLRs before
+quantization, as real numbers, and combines repetitions by plain addition.
+Punctured positions are 0 and shortened positions are +infinity (a large
+constant, 1e30). f, g and the metrics are computed in double precision without
+saturation or renormalization. Labels, order of rounds, tie rules (compared as
 doubles), CRC and final choice are the same as in the fixed-point model. The
 margin is reported as a double.
 

@@ -17,16 +17,16 @@ fixed-point CA-SCL decoder that follows the algorithm document bit for bit,
 and the double-precision decoder of section 13 of that document. Both decoders
 are one implementation with a fixed-point switch, so they share labels, leaf
 rules, round order, tie rules, CRC and final choice. The fixed-point switch
-adds the saturation of g and of rate recovery, the renormalization after each
-selection round and the 16-bit margin.
+selects the fast-leaf set of the RTL (REP, RATE1 and SPC leaves), and adds the
+saturation of g and of rate recovery, the renormalization after each selection
+round and the 16-bit margin. Without it the decoder walks RATE0 and single-bit
+leaves only, which makes the double-precision decoder plain SC list decoding,
+the reference of the accuracy target.
 
 The testbenches call the model through the DPI functions declared in
 ``model/bng_dpi.h`` and imported by the package ``bng_dpi_pkg``. A job made by
 ``bng_dpi_job_new`` with a given seed is frame 0 of the vector stream of that
 seed, so the same frame can be produced by the command line.
-
-The leaf set follows the FAST_LEAVES value given to each decode. The default
-is 0, the leaf set of the RTL.
 
 2. Command Line
 ===============
@@ -65,7 +65,6 @@ Option                  Meaning
 ``--noiseless``         noiseless LLRs (encode)
 ``--fixed``             fixed-point decoder (decode)
 ``--double``            double-precision decoder (decode)
-``--fast-leaves 0|1``   leaf set, default 0
 ``--list 8``            list size, only 8 is accepted
 ``--scan``              scan build of the CRC check (decode)
 ``--dump FILE``         one line per frame: detected, correct, early, RNTI, margin
@@ -182,18 +181,32 @@ RNTI read is the one recovered from the residue, the RNTI slot is -1, and the
 SCAN_THRESHOLD comparison is left to the caller. The functions below are added
 to the contract.
 
-=============================================  ================================
-Function                                       Returns
-=============================================  ================================
-``int bng_dpi_job_a(chandle)``                 A of the job
-``int bng_dpi_job_e(chandle)``                 E of the job
-``int bng_dpi_dec_final_active(chandle)``      active slots at the end
-``int bng_dpi_dec_decided(chandle)``           information bits decided, K
-                                               unless the decode ended early
-``int bng_dpi_dec_leaves_kind(chandle, int)``  leaves of one kind: 0 RATE0,
-                                               1 single bit, 2 REP, 3 RATE1,
-                                               4 SPC
-=============================================  ================================
+===============================================  ================================
+Function                                         Returns
+===============================================  ================================
+``int bng_dpi_job_a(chandle)``                   A of the job
+``int bng_dpi_job_e(chandle)``                   E of the job
+``int bng_dpi_dec_final_active(chandle)``        active slots at the end
+``int bng_dpi_dec_decided(chandle)``             information bits decided, K
+                                                 unless the decode ended early
+``int bng_dpi_dec_leaves_kind(chandle, int)``    leaves of one kind: 0 RATE0,
+                                                 1 single bit, 2 REP, 3 RATE1,
+                                                 4 SPC
+``int bng_dpi_dec_leaf_size_max(chandle, int)``  size of the largest leaf of one
+                                                 kind, 0 when there is none
+``int bng_dpi_dec_walk_rounds(chandle)``         rounds of the walk carried on
+                                                 past an early end to its last
+                                                 leaf, the rounds otherwise
+``int bng_dpi_dec_crc_bits_ux(chandle)``         CRC bits whose u and x differ
+                                                 on slot 0 at the end of their
+                                                 leaf
+===============================================  ================================
+
+The round functions accept every round below the walk rounds, so a testbench
+can follow the rounds that a lagging CRC check lets the walk make after an
+early end. Those rounds come from a second decode that ignores the early end,
+and they continue the first decode's trace exactly, because flags never change
+a selection.
 
 6. Checks
 =========
@@ -210,10 +223,11 @@ Target               Check                                                      
 test-model-tables    model tables equal the RTL packages and their generator output  1 s
 test-dpi             Verilator testbench links the package and decodes one job       14 s
 test-chain           C chain equals py3gpp for 4,035 (A, E) cases                    26 s
-test-noiseless       py3gpp vectors at every A and five E, fixed and double, both    28 s
-                     leaf sets, RNTI in slot 2, must all be detected
-test-scl             second decoder in Python against the model, 72 decodes:         4 s
-                     round trace, final state, costs and verdict
+test-noiseless       py3gpp vectors at every A and five E, fixed and double,         28 s
+                     RNTI in slot 2, must all be detected
+test-scl             second decoder in Python against the model, 72 decodes:         10 s
+                     round trace (also past an early end), final state, costs,
+                     largest leaves and verdict
 test-peer            py3gpp SC beside the double model, three N=512 cases            20 s
 test-far-model       20,000 noise-only decodes at A=140 and A=40, at most 1 each     21 s
 test-bler-short      1,000 frames at two points of two cases, fixed near double      3 s
@@ -264,43 +278,40 @@ test-model-tables compares them with the hand-written RTL packages.
 7. Results
 ==========
 
-The results below were measured with the fixed-point scale of 6 and FAST_LEAVES
-0.
+The results below were measured with the fixed-point scale of 6. The
+fixed-point decoder walks the fast leaves and the double-precision decoder
+plain SC leaves.
 
 7.1 BLER
 --------
 
-The table gives the Es/N0 at 1% BLER of ``make bler`` (20,000 frames at each of
-five points, seed 3), by log-linear interpolation.
+The table gives the Es/N0 at 1% BLER of ``make bler RTL_FRAMES=0`` (20,000
+frames at each of five points, seed 3, without the RTL column), by log-linear
+interpolation.
 
 =====  =====  ========  =========  ======  ======
 A      E      Fixed     Double     Gap     Target
 =====  =====  ========  =========  ======  ======
-40     512    -5.078    -5.112     0.034   0.25
-40     1024   -8.056    -8.089     0.033   0.25
-40     2048   -11.082   -11.133    0.050   0.25
-100    512    -2.078    -2.110     0.032   0.25
-100    1024   -5.073    -5.091     0.019   0.25
-100    2048   -8.054    -8.121     0.067   0.25
-140    512    -0.661    -0.673     0.011   0.25
-140    1024   -3.678    -3.707     0.029   0.25
-140    2048   -6.686    -6.725     0.039   0.25
+40     512    -5.084    -5.112     0.028   0.25
+40     1024   -8.064    -8.089     0.025   0.25
+40     2048   -11.093   -11.133    0.039   0.25
+100    512    -2.107    -2.110     0.003   0.25
+100    1024   -5.090    -5.091     0.001   0.25
+100    2048   -8.068    -8.121     0.054   0.25
+140    512    -0.677    -0.673     -0.004  0.25
+140    1024   -3.695    -3.707     0.011   0.25
+140    2048   -6.711    -6.725     0.014   0.25
 =====  =====  ========  =========  ======  ======
 
-Es/N0 values and gaps are in dB. The full run took 7.0 minutes of wall time
-and 11.2 minutes of processor time on eight shared cores.
-
-The same run with FAST_LEAVES 1 (``model/stats.py bler --fast-leaves 1``)
-gave gaps from -0.004 to 0.054 dB. Its double-precision model had the same
-error count as with FAST_LEAVES 0 at each of the 45 points, as expected,
-because rate-1 leaves with L - 1 rounds and SPC leaves with L rounds give the
-same list as bit-by-bit SCL in exact min-sum arithmetic.
+Es/N0 values and gaps are in dB. The run used two worker processes
+(``STATS_JOBS=2``) and took 12.4 minutes of wall time on a shared machine.
 
 7.2 False Alarms
 ----------------
 
-The table gives the detections of ``make far`` (200,000 noise-only decodes per
-case at Es/N0 = -4 dB against the RNTIs 0x4601, 0x1234, 0xC001 and 0xFFF0).
+The table gives the detections of ``make far RTL_FAR_FRAMES=0`` (200,000
+noise-only decodes per case at Es/N0 = -4 dB against the RNTIs 0x4601, 0x1234,
+0xC001 and 0xFFF0, without the RTL column).
 
 =====  =====  =======  ===============  ================  =====
 A      E      Decodes  Fixed detection  Double detection  Limit
@@ -309,7 +320,8 @@ A      E      Decodes  Fixed detection  Double detection  Limit
 40     1024   200,000  0                0                 2
 =====  =====  =======  ===============  ================  =====
 
-Every one of these decodes ended early. The run took 2.1 minutes of wall time.
+Every one of these decodes ended early. The run used two worker processes and
+took 2.9 minutes of wall time.
 
 7.3 Floating-Point Peer
 -----------------------
@@ -320,20 +332,10 @@ of py3gpp SC and the double-precision SCL model.
 =============  ======  ==========  ==========  =======  ========
 Case           Frames  Both right  Both wrong  SC only  SCL only
 =============  ======  ==========  ==========  =======  ========
-A=40 E=512     200     179         0           0        21
-A=40 E=1024    200     180         0           0        20
-A=100 E=1024   200     159         2           0        39
+A=40 E=512     200     187         0           0        13
+A=40 E=1024    200     185         1           0        14
+A=100 E=1024   200     167         2           0        31
 =============  ======  ==========  ==========  =======  ========
 
 The cases run at -4.5, -7.5 and -5.0 dB. The check fails when fewer than 90%
 of the frames that SC decodes are also decoded by the SCL model.
-
-8. Departures from the Algorithm Document
-=========================================
-
-The bottom-up labelling rule of section 6.1 never yields SPC. A size-2 node
-(frozen, information) is labelled REP, and an SPC parent needs an SPC left
-child, so (F, I, I, I) becomes GENERIC although the position table of that
-section calls it SPC. The model labels every node from the position table
-instead, with a size-2 (F, I) node labelled REP. The RTL must use the same
-labels, or the two leaf sets differ at FAST_LEAVES 1.

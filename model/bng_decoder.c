@@ -61,10 +61,8 @@ static const double *stage_alpha(decoder_t *dec, int slot, int depth) {
 // Labels and leaf set
 // ----------------------------------------------------------------------------
 
-// The bottom-up rule for SPC never fires, because a size-2 (frozen,
-// information) node is labelled REP and an SPC parent needs an SPC left
-// child. Labels are taken from the position table instead, so that
-// (F, I, I, I) is SPC, and (F, I) stays REP.
+// Labels from the frozen count of each node, which gives the same labels as
+// the bottom-up rule with a size-2 (frozen, information) node labelled REP
 static void label_tree(decoder_t *dec) {
   int n = dec->code->n;
   const uint8_t *frozen = dec->code->frozen;
@@ -92,11 +90,12 @@ static void label_tree(decoder_t *dec) {
   }
 }
 
+// Fast leaves in fixed point, plain SC list decoding in double precision
 static int is_leaf(const decoder_t *dec, int h, int size) {
   int label = dec->label[h];
   if (label == BNG_RATE0) return 1;
   if (size == 1) return 1;
-  if (!dec->cfg->fast_leaves) return 0;
+  if (!dec->cfg->fixed) return 0;
   if (label == BNG_REP) return 1;
   if ((label == BNG_RATE1 || label == BNG_SPC) && size <= BNG_LEAF_MAX) return 1;
   return 0;
@@ -388,6 +387,7 @@ static void finish_leaf(decoder_t *dec, int base, int size) {
   const bng_code_t *code = dec->code;
   int first = dec->decided;
   int count = 0;
+  int ux = 0;
 
   for (int slot = 0; slot < dec->active; slot++) {
     path_t *path = slot_path(dec, slot);
@@ -398,11 +398,13 @@ static void finish_leaf(decoder_t *dec, int base, int size) {
     for (int i = 0; i < size; i++) {
       if (code->frozen[base + i]) continue;
       path->ubits[first + count] = u[i];
+      if (slot == 0 && code->pi[first + count] >= code->a && u[i] != path->x[base + i]) ux++;
       count++;
     }
     check_crc(dec, path, first, count);
   }
   dec->decided = first + count;
+  dec->result->crc_bits_ux += ux;
 
   int all_flagged = 1;
   for (int slot = 0; slot < dec->active; slot++) {
@@ -410,7 +412,8 @@ static void finish_leaf(decoder_t *dec, int base, int size) {
     if (dec->cfg->fixed && path->metric > BNG_METRIC_MAX) fail("path metric above 65024");
     all_flagged &= path->flag;
   }
-  if (all_flagged) dec->stop = 1;
+  if (all_flagged) dec->result->early = 1;
+  if (all_flagged && !dec->cfg->no_early) dec->stop = 1;
 }
 
 // ----------------------------------------------------------------------------
@@ -427,23 +430,26 @@ static void leaf(decoder_t *dec, int depth, int j) {
   dec->copy_alpha = dec->code->n - (dec->code->n >> depth);
   dec->copy_x = base + size;
 
+  int kind;
   if (label == BNG_RATE0) {
     leaf_rate0(dec, depth, base, size);
-    result->leaves[BNG_LEAF_RATE0]++;
+    kind = BNG_LEAF_RATE0;
   } else if (size == 1) {
     leaf_single(dec, depth, base);
-    result->leaves[BNG_LEAF_SINGLE]++;
+    kind = BNG_LEAF_SINGLE;
   } else if (label == BNG_REP) {
     leaf_rep(dec, depth, base, size);
-    result->leaves[BNG_LEAF_REP]++;
+    kind = BNG_LEAF_REP;
   } else if (label == BNG_RATE1) {
     leaf_flip(dec, depth, base, size, 0);
-    result->leaves[BNG_LEAF_RATE1]++;
+    kind = BNG_LEAF_RATE1;
   } else {
     leaf_flip(dec, depth, base, size, 1);
-    result->leaves[BNG_LEAF_SPC]++;
+    kind = BNG_LEAF_SPC;
   }
 
+  if (size > result->leaf_size_max[kind]) result->leaf_size_max[kind] = size;
+  result->leaves[kind]++;
   finish_leaf(dec, base, size);
 }
 
@@ -512,7 +518,6 @@ void bng_decode(const bng_code_t *code, const double *chan, const bng_dec_cfg_t 
   walk(dec, 0, 0);
 
   // List state at the end
-  result->early = dec->stop;
   result->active = dec->active;
   result->decided = dec->decided;
   for (int slot = 0; slot < dec->active; slot++) {
@@ -525,7 +530,7 @@ void bng_decode(const bng_code_t *code, const double *chan, const bng_dec_cfg_t 
 
   result->chosen = -1;
   result->rnti_slot = -1;
-  if (dec->stop) return;
+  if (result->early) return;
 
   int chosen = -1;
   for (int slot = 0; slot < dec->active; slot++) {

@@ -20,10 +20,14 @@ typedef struct {
   double chan[BNG_N_MAX];
 } job_t;
 
+// An early-terminated decode is run a second time to the end of its walk,
+// and that trace continues the first past its last round.
 typedef struct {
   int k;
   bng_dec_result_t result;
   bng_round_t trace[BNG_ROUNDS_MAX];
+  int walk_rounds;
+  bng_round_t walk_trace[BNG_ROUNDS_MAX];
 } dec_t;
 
 static void dpi_fail(const char *where, const char *what, int value) {
@@ -136,7 +140,7 @@ void bng_dpi_job_recover(void *handle) { recover(as_job(handle, "bng_dpi_job_rec
 // ----------------------------------------------------------------------------
 
 void *bng_dpi_decode(void *handle, int rnti_valid_mask, int rnti0, int rnti1, int rnti2, int rnti3,
-                     int fast_leaves, int build_scan) {
+                     int build_scan) {
   job_t *job = as_job(handle, "bng_dpi_decode");
   if (!job->recovered) dpi_fail("bng_dpi_decode", "rate recovery has not run", 0);
 
@@ -145,7 +149,6 @@ void *bng_dpi_decode(void *handle, int rnti_valid_mask, int rnti0, int rnti1, in
 
   bng_dec_cfg_t cfg = {0};
   cfg.fixed = 1;
-  cfg.fast_leaves = fast_leaves != 0;
   cfg.scan = build_scan != 0;
   cfg.rnti_valid = rnti_valid_mask & 0xF;
   cfg.rnti[0] = rnti0 & 0xFFFF;
@@ -157,6 +160,17 @@ void *bng_dpi_decode(void *handle, int rnti_valid_mask, int rnti0, int rnti1, in
   dec->k = job->code.k;
   dec->result.trace = dec->trace;
   bng_decode(&job->code, job->chan, &cfg, &dec->result);
+
+  dec->walk_rounds = dec->result.rounds;
+  if (dec->result.early) {
+    bng_dec_result_t *walk = malloc(sizeof(bng_dec_result_t));
+    if (!walk) dpi_fail("bng_dpi_decode", "out of memory", 0);
+    walk->trace = dec->walk_trace;
+    cfg.no_early = 1;
+    bng_decode(&job->code, job->chan, &cfg, walk);
+    dec->walk_rounds = walk->rounds;
+    free(walk);
+  }
   return dec;
 }
 
@@ -180,12 +194,14 @@ int bng_dpi_dec_payload_bit(void *handle, int i) {
 // Trace and final state
 // ----------------------------------------------------------------------------
 
+// Rounds past the decode's own come from the walk carried on to its end
 static const bng_round_t *round_at(dec_t *dec, int r, const char *where) {
-  check_index(where, r, dec->result.rounds);
-  return &dec->trace[r];
+  check_index(where, r, dec->walk_rounds);
+  return r < dec->result.rounds ? &dec->trace[r] : &dec->walk_trace[r];
 }
 
 int bng_dpi_dec_rounds(void *dec) { return as_dec(dec, "bng_dpi_dec_rounds")->result.rounds; }
+int bng_dpi_dec_walk_rounds(void *dec) { return as_dec(dec, "bng_dpi_dec_walk_rounds")->walk_rounds; }
 
 int bng_dpi_dec_round_active(void *handle, int r) {
   dec_t *dec = as_dec(handle, "bng_dpi_dec_round_active");
@@ -261,3 +277,11 @@ int bng_dpi_dec_leaves_kind(void *handle, int kind) {
   check_index("bng_dpi_dec_leaves_kind", kind, BNG_LEAF_KINDS);
   return dec->result.leaves[kind];
 }
+
+int bng_dpi_dec_leaf_size_max(void *handle, int kind) {
+  dec_t *dec = as_dec(handle, "bng_dpi_dec_leaf_size_max");
+  check_index("bng_dpi_dec_leaf_size_max", kind, BNG_LEAF_KINDS);
+  return dec->result.leaf_size_max[kind];
+}
+
+int bng_dpi_dec_crc_bits_ux(void *dec) { return as_dec(dec, "bng_dpi_dec_crc_bits_ux")->result.crc_bits_ux; }

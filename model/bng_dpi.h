@@ -53,7 +53,7 @@ int bng_dpi_job_e(void *job);
 
 // rnti_valid_mask bit r enables rnti<r>. build_scan selects the scan build.
 void *bng_dpi_decode(void *job, int rnti_valid_mask, int rnti0, int rnti1, int rnti2,
-                     int rnti3, int fast_leaves, int build_scan);
+                     int rnti3, int build_scan);
 void  bng_dpi_dec_free(void *dec);
 
 // Without a detection the chosen slot and RNTI slot read -1, and reading a
@@ -68,8 +68,11 @@ int bng_dpi_dec_margin(void *dec);
 int bng_dpi_dec_payload_bit(void *dec, int i);
 int bng_dpi_dec_chosen_slot(void *dec);
 
-// Selection trace, after renormalization
+// Selection trace, after renormalization. An early-terminated decode also
+// traces the rounds its walk would have made after the end, up to
+// bng_dpi_dec_walk_rounds, which equals bng_dpi_dec_rounds otherwise.
 int bng_dpi_dec_rounds(void *dec);
+int bng_dpi_dec_walk_rounds(void *dec);
 int bng_dpi_dec_round_metric(void *dec, int r, int slot);
 int bng_dpi_dec_round_parent(void *dec, int r, int slot);
 int bng_dpi_dec_round_choice(void *dec, int r, int slot);
@@ -90,6 +93,11 @@ int bng_dpi_dec_leaves(void *dec);
 
 // Leaves of one kind: 0 RATE0, 1 single bit, 2 REP, 3 RATE1, 4 SPC
 int bng_dpi_dec_leaves_kind(void *dec, int kind);
+int bng_dpi_dec_leaf_size_max(void *dec, int kind);
+
+// CRC bits where u and x differ on slot 0, the best path, at the end of
+// their leaf
+int bng_dpi_dec_crc_bits_ux(void *dec);
 
 #ifdef __cplusplus
 }

@@ -32,7 +32,6 @@ typedef struct {
   int list;
   int fixed;
   int dbl;
-  int fast_leaves;
   int scan;
   const char *output;
   const char *input;
@@ -43,10 +42,10 @@ static void usage(void) {
   fprintf(stderr,
           "usage: bng_model encode --payload A --e E --rnti R --snr DB --frames F --seed S\n"
           "                        [--noise-only | --noiseless] -o FILE\n"
-          "       bng_model decode [--list 8] --fixed | --double [--fast-leaves 0|1]\n"
+          "       bng_model decode [--list 8] --fixed | --double\n"
           "                        [--rnti R[,R...]] [--scan] [--dump FILE] FILE\n"
           "       bng_model bler --payload A --e E --snr DB[,DB...] --frames F --seed S\n"
-          "                      [--first F0] [--fast-leaves 0|1]\n"
+          "                      [--first F0]\n"
           "       bng_model far --payload A --e E --snr DB --frames F --seed S [--first F0]\n"
           "       (encode, bler and far take --scale X to try another quantization scale)\n"
           "       bng_model chain          (cases 'A E RNTI SEED' on stdin)\n"
@@ -123,8 +122,6 @@ static void parse_options(int argc, char **argv, options_t *opt) {
       if (bng_scale <= 0.0) die("--scale must be positive", NULL);
     } else if (!strcmp(arg, "--list")) {
       opt->list = (int)parse_int(TAKE());
-    } else if (!strcmp(arg, "--fast-leaves")) {
-      opt->fast_leaves = (int)parse_int(TAKE());
     } else if (!strcmp(arg, "--dump")) {
       opt->dump = TAKE();
     } else if (!strcmp(arg, "-o")) {
@@ -147,7 +144,6 @@ static void parse_options(int argc, char **argv, options_t *opt) {
 #undef TAKE
   }
   if (opt->list != BNG_LIST) die("the model decodes with list size 8 only", NULL);
-  if (opt->fast_leaves != 0 && opt->fast_leaves != 1) die("--fast-leaves takes 0 or 1", NULL);
 }
 
 // ----------------------------------------------------------------------------
@@ -281,7 +277,6 @@ static int cmd_decode(const options_t *opt) {
   }
 
   bng_dec_cfg_t cfg = {0};
-  cfg.fast_leaves = opt->fast_leaves;
   cfg.scan = opt->scan;
   if (opt->rnti_count) {
     for (int i = 0; i < opt->rnti_count; i++) cfg.rnti[i] = opt->rnti_list[i] & 0xFFFF;
@@ -326,7 +321,7 @@ static int cmd_decode(const options_t *opt) {
   fclose(file);
 
   printf("model              %s\n", opt->fixed ? "fixed" : "double");
-  printf("fast_leaves        %d\n", opt->fast_leaves);
+  printf("leaves             %s\n", opt->fixed ? "fast" : "plain");
   printf("frames             %d\n", frames);
   if (flags & BNG_JOB_NOISE_ONLY) {
     printf("noise_only         1\n");
@@ -348,7 +343,6 @@ static int cmd_bler(const options_t *opt) {
   bng_code_t code;
   setup_code(&code, opt->a, opt->e);
   bng_dec_cfg_t cfg = {0};
-  cfg.fast_leaves = opt->fast_leaves;
   cfg.rnti[0] = opt->rnti & 0xFFFF;
   cfg.rnti_valid = 1;
 
@@ -379,7 +373,6 @@ static int cmd_far(const options_t *opt) {
   bng_code_t code;
   setup_code(&code, opt->a, opt->e);
   bng_dec_cfg_t cfg = {0};
-  cfg.fast_leaves = opt->fast_leaves;
   for (int i = 0; i < BNG_RNTIS; i++) cfg.rnti[i] = far_rntis[i];
   cfg.rnti_valid = 0xF;
   double snr = opt->snr_count ? opt->snr[0] : 0.0;
@@ -455,14 +448,16 @@ static int cmd_latency(void) {
   printf("================================\n\n");
   printf("1. Cost Counts\n");
   printf("==============\n\n");
-  printf("The table below gives the cost counts of the fixed-point model for one decode\n"
-         "at N = 512 (E = 512, repetition) for every K, with FAST_LEAVES 0 and 1. The\n"
-         "decodes are noiseless, so none ends early. Steps are node steps, and cycles\n"
-         "are their cycles by the node-step rule of the algorithm document. The last\n"
-         "five columns split the FAST_LEAVES 1 leaves by kind.\n\n");
+  printf("The table below gives the cost counts of one decode at N = 512 (E = 512,\n"
+         "repetition) for every K. The plain SC columns are counted by the\n"
+         "double-precision decoder, which walks RATE0 and single-bit leaves, and the\n"
+         "fast-leaf columns by the fixed-point decoder. The decodes are noiseless, so\n"
+         "none ends early. Steps are node steps, and cycles are their cycles by the\n"
+         "node-step rule of the algorithm document. The last five columns split the\n"
+         "fast-leaf walk's leaves by kind.\n\n");
 
   latency_rule('=');
-  printf("%-5s  %-27s  %s\n", "", "FAST_LEAVES 0", "FAST_LEAVES 1");
+  printf("%-5s  %-27s  %s\n", "", "plain SC", "fast leaves");
   printf("%-5s  %s  %s\n", "", "---------------------------",
          "---------------------------------------------------------------------");
   printf("%5s", "K");
@@ -483,11 +478,10 @@ static int cmd_latency(void) {
     printf("%5d", k);
     for (int fast = 0; fast < 2; fast++) {
       bng_dec_cfg_t cfg = {0};
-      cfg.fast_leaves = fast;
       cfg.rnti[0] = 0x4601;
       cfg.rnti_valid = 1;
       bng_dec_result_t result;
-      decode_frame(&code, stream, llr, 1, &cfg, &result);
+      decode_frame(&code, stream, llr, fast, &cfg, &result);
       if (!result.detected || result.early) die("noiseless decode failed in the latency table", NULL);
       int leaves = 0;
       for (int kind = 0; kind < BNG_LEAF_KINDS; kind++) leaves += result.leaves[kind];

@@ -97,10 +97,13 @@ typedef struct {
   uint8_t choice[BNG_LIST];
 } bng_round_t;
 
+// The fixed-point decoder walks the fast-leaf set and the double-precision
+// decoder the plain one (RATE0 and single bits).
 typedef struct {
   int fixed;
-  int fast_leaves;
   int scan;
+  // Walk on after every path is flagged, to trace what a lagging check allows
+  int no_early;
   int rnti_valid;
   int rnti[BNG_RNTIS];
   int trace;
@@ -128,6 +131,9 @@ typedef struct {
   int node_steps;
   int step_cycles;
   int leaves[BNG_LEAF_KINDS];
+  int leaf_size_max[BNG_LEAF_KINDS];
+  // CRC bits where u and x differ on the best path at the end of its leaf
+  int crc_bits_ux;
 } bng_dec_result_t;
 
 void bng_decode(const bng_code_t *code, const double *chan, const bng_dec_cfg_t *cfg,

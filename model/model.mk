@@ -53,7 +53,7 @@ test-noiseless: model-build
 
 test-scl: model-build
 	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) dv/py/check_scl.py --lib model/build/libbng_model.so --frames 4 2>&1 | \
+	@set -o pipefail; $(PYTHON) dv/py/check_scl.py --lib model/build/libbng_model.so --frames 8 2>&1 | \
 	  tee $(MODEL_LOG)/scl.log
 
 test-peer: model-build

@@ -157,20 +157,18 @@ def snr_at_target(points):
     return None
 
 
-def bler(model, cases, frames, seed, jobs, fast_leaves, limit_gap, rtl=None):
+def bler(model, cases, frames, seed, jobs, limit_gap, rtl=None):
     tasks, points = [], []
     for (a, e), snrs in cases.items():
         for index, snr in enumerate(snrs):
             code = ["--payload", str(a), "--e", str(e), "--snr", f"{snr}", "--seed", str(seed + 1000 * index)]
             for first, count in chunks(frames, max(1, frames // 5000)):
-                args = ["bler", *code, "--frames", str(count), "--first", str(first), "--fast-leaves",
-                        str(fast_leaves)]
+                args = ["bler", *code, "--frames", str(count), "--first", str(first)]
                 tasks.append(((a, e, snr), args))
             if rtl:
                 subset = [*code, "--frames", str(rtl.frames)]
-                leaves = ["--fast-leaves", str(fast_leaves)]
-                check = functools.partial(check_frames, model, ["bler", *subset, *leaves],
-                                          ("frame_errors", "false_detections"), leaves)
+                check = functools.partial(check_frames, model, ["bler", *subset],
+                                          ("frame_errors", "false_detections"), [])
                 points.append(((a, e, snr), subset, check))
 
     start = time.time()
@@ -188,8 +186,8 @@ def bler(model, cases, frames, seed, jobs, fast_leaves, limit_gap, rtl=None):
         rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "one", points)
 
     failures = 0
-    print(f"bler: {frames} frames per point on the models, seed {seed}, fast_leaves {fast_leaves}, "
-          f"scale from the model")
+    print(f"bler: {frames} frames per point on the models, seed {seed}, fixed point with fast leaves, "
+          f"double precision with plain SC leaves, scale from the model")
     if rtl:
         print(f"bler: {rtl.frames} frames per point on the RTL, the first {rtl.frames} of each point, "
               f"every decode compared bit for bit with the fixed model")
@@ -245,7 +243,7 @@ def bler(model, cases, frames, seed, jobs, fast_leaves, limit_gap, rtl=None):
 
 
 def bler_short(model, frames, seed, jobs):
-    failures, totals = bler(model, SHORT_CASES, frames, seed, jobs, 0, False)
+    failures, totals = bler(model, SHORT_CASES, frames, seed, jobs, False)
     for key, (count, fixed_err, double_err, _, _) in totals.items():
         # Rough agreement of the two models on the same frames
         allowed = max(8, 0.3 * double_err)
@@ -330,7 +328,6 @@ def main():
     parser.add_argument("--frames", type=int)
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--fast-leaves", type=int, default=0)
     parser.add_argument("--core", help="core testbench binary, which adds the RTL column")
     parser.add_argument("--core-seed", type=int, default=7)
     parser.add_argument("--rtl-frames", type=int, help="RTL frames per point, by default all of them")
@@ -349,8 +346,7 @@ def main():
 
     try:
         if args.command == "bler":
-            failures, _ = bler(args.model, BLER_CASES, frames, args.seed, args.jobs, args.fast_leaves, True,
-                               rtl)
+            failures, _ = bler(args.model, BLER_CASES, frames, args.seed, args.jobs, True, rtl)
         elif args.command == "bler-short":
             failures = bler_short(args.model, frames, args.seed, args.jobs)
         else:

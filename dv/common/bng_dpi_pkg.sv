@@ -82,7 +82,6 @@ package bng_dpi_pkg;
     input int rnti1,
     input int rnti2,
     input int rnti3,
-    input int fast_leaves,
     input int build_scan
   );
   import "DPI-C" function void bng_dpi_dec_free(input chandle dec);
@@ -98,8 +97,9 @@ package bng_dpi_pkg;
   );
   import "DPI-C" function int bng_dpi_dec_chosen_slot(input chandle dec);
 
-  // Selection trace
+  // Selection trace, continued past an early end up to walk_rounds
   import "DPI-C" function int bng_dpi_dec_rounds(input chandle dec);
+  import "DPI-C" function int bng_dpi_dec_walk_rounds(input chandle dec);
   import "DPI-C" function int bng_dpi_dec_round_metric(
     input chandle dec,
     input int r,
@@ -149,5 +149,10 @@ package bng_dpi_pkg;
     input chandle dec,
     input int kind
   );
+  import "DPI-C" function int bng_dpi_dec_leaf_size_max(
+    input chandle dec,
+    input int kind
+  );
+  import "DPI-C" function int bng_dpi_dec_crc_bits_ux(input chandle dec);
 
 endpackage

@@ -67,9 +67,11 @@ package bng_core_tb_pkg;
     int k;
     int mode;
     int rounds;
+    int walk_rounds;
 
     // Progress in the testbench
     int rounds_seen;
+    int extra_rounds;
     bit load_done_seen;
     bit offered;
     longint load_done_cycle;
@@ -92,17 +94,43 @@ package bng_core_tb_pkg;
 
     function string describe();
       return $sformatf(
-          "job %0d (%s: A=%0d E=%0d N=%0d K=%0d mode=%0d seed=%0d snr=%.2f dB flags=%0d)",
+          "job %0d (%s: seed=%0d A=%0d E=%0d N=%0d K=%0d mode=%0d snr=%.2f dB flags=%0d RNTIs valid=%b %04h %04h %04h %04h tx=%04h)",
           id,
           group,
+          seed,
           a,
           e,
           n,
           k,
           mode,
-          seed,
           snr_db,
-          flags
+          flags,
+          rntis.valid,
+          rntis.value[0],
+          rntis.value[1],
+          rntis.value[2],
+          rntis.value[3],
+          rnti_tx
+      );
+    endfunction
+
+    // Model outcome, for the short case of a failure
+    function string expected_text();
+      if (bng_dpi_dec_detected(dec) == 0) begin
+        return $sformatf("no detection, early=%0d, %0d rounds", bng_dpi_dec_early(dec), rounds);
+      end
+      return $sformatf(
+          "detection rnti=%04h slot=%0d margin=%0d, %0d rounds",
+          bng_dpi_dec_rnti(
+              dec
+          ),
+          bng_dpi_dec_rnti_slot(
+              dec
+          ),
+          bng_dpi_dec_margin(
+              dec
+          ),
+          rounds
       );
     endfunction
 
@@ -145,10 +173,10 @@ package bng_core_tb_pkg;
           int'(rntis.value[1]),
           int'(rntis.value[2]),
           int'(rntis.value[3]),
-          1,
           0
       );
       rounds = bng_dpi_dec_rounds(dec);
+      walk_rounds = bng_dpi_dec_walk_rounds(dec);
     endfunction
 
     function void dispose();

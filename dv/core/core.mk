@@ -22,8 +22,9 @@ DV_COMMON     := dv/common/bng_tb_pkg.sv dv/common/bng_tb_clock.sv
 # Warnings are kept in the build log. Any warning in a dv/ file fails the
 # build, while RTL warnings are left to make lint. The core flattens into a
 # few very large C++ functions, and splitting them halves the build time.
+DV_JOBS       ?= 0
 DV_VERILATOR  := verilator --binary --timing --assert -Wall -Wno-fatal \
-                 --x-assign unique --x-initial unique --timescale 1ps/1ps -j 0 \
+                 --x-assign unique --x-initial unique --timescale 1ps/1ps -j $(DV_JOBS) \
                  --output-split 3000 --output-split-cfuncs 300 \
                  rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST)
 
@@ -32,7 +33,7 @@ CORE_BIN      := $(CORE_DIR)/Vtb_core
 CORE_TB       := dv/common/bng_dpi_pkg.sv $(DV_COMMON) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv
 
 # Tests run by make test-core, each on CORE_SEED
-CORE_TESTS    := random corners noiseless early b2b reset
+CORE_TESTS    := random corners noiseless early leaves dr4 lag b2b reset
 CORE_SEED     ?= $(SEED)
 CORE_RUN      := +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED) +seed=$(CORE_SEED)
 
@@ -61,7 +62,7 @@ test-core: $(CORE_BIN)
 	  if $(CORE_BIN) +test=$$test $(CORE_RUN) > $$log 2>&1 && grep -q '^tb_core: PASS' $$log; then \
 	    grep '^tb_core: PASS' $$log; \
 	  else \
-	    failed=$$((failed + 1)); echo "tb_core: $$test FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; \
+	    failed=$$((failed + 1)); echo "tb_core: $$test FAILED, see $$log"; grep -m 4 'FAIL' $$log || tail -n 5 $$log; \
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ]

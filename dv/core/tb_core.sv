@@ -17,6 +17,7 @@ module tb_core;
 
   localparam int unsigned ChanCredits = 2;
   localparam int unsigned JunkW = 512;
+  localparam int LagRoundsMax = int'(CRC_LAG_ROUNDS);
 
   logic clk;
   logic rst_ni;
@@ -100,6 +101,11 @@ module tb_core;
   longint   rounds_checked;
   bit       started;
 
+  // Rounds a lagging CRC check lets through after an early end
+  int       lag_decodes;
+  int       lag_rounds_seen;
+  int       lag_rounds_most;
+
   int       ready_stall;
   int       most_outstanding;
   int       block_errors;
@@ -122,10 +128,34 @@ module tb_core;
   // ==========================================================================
 
   function automatic void fail(core_case c, string what);
-    if (c != null) $display("tb_core: FAIL %s", c.describe());
+    if (c != null) begin
+      $display("tb_core: FAIL case %s", c.describe());
+      $display("tb_core: FAIL expected %s", c.expected_text());
+      if (!c.load_done_seen) begin
+        $display("tb_core: FAIL before the case was loaded");
+      end else if (c.rounds_seen < c.rounds) begin
+        $display("tb_core: FAIL first differing round %0d of %0d", c.rounds_seen, c.rounds);
+      end else begin
+        $display("tb_core: FAIL no differing round, all %0d rounds equal", c.rounds);
+      end
+    end
     $display("tb_core: FAIL cycle %0d test %s seed %0d: %s", cycle, test_name, seed, what);
     $fatal(1, "tb_core: %s", what);
   endfunction
+
+  // The payload and descriptor are left to the first-difference message
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic string seen_text(core_result_t seen);
+    return $sformatf(
+        "seen detected=%0d early=%0d rnti=%04h slot=%0d margin=%0d",
+        seen.detected,
+        seen.early,
+        seen.rnti,
+        seen.rnti_slot,
+        int'(seen.margin)
+    );
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Load driver
@@ -284,16 +314,21 @@ module tb_core;
     c.offer_cycle = cycle;
 
     // Every round of this decode must have been seen by now
-    if (c.rounds_seen != c.rounds) begin
+    if (c.rounds_seen < c.rounds) begin
       fail(c, $sformatf(
            "result offered after %0d selection rounds, model has %0d", c.rounds_seen, c.rounds));
     end
     if (trace_queue.size() > 0 && trace_queue[0] == c) void'(trace_queue.pop_front());
+    if (c.extra_rounds > 0) begin
+      lag_decodes++;
+      lag_rounds_seen += c.extra_rounds;
+      if (c.extra_rounds > lag_rounds_most) lag_rounds_most = c.extra_rounds;
+    end
 
     difference = c.compare(result);
-    if (difference != "") fail(c, difference);
+    if (difference != "") fail(c, {difference, "; ", seen_text(result)});
     difference = c.check_expectation(result);
-    if (difference != "") fail(c, difference);
+    if (difference != "") fail(c, {difference, "; ", seen_text(result)});
   endtask
 
   task automatic accept(core_case c);
@@ -407,18 +442,81 @@ module tb_core;
 
     c.rounds_seen++;
     rounds_checked++;
-    if (c.rounds_seen == c.rounds) void'(trace_queue.pop_front());
+
+    // An early-terminated decode stays at the head for its lagging rounds
+    if (c.rounds_seen == c.rounds && bng_dpi_dec_early(c.dec) == 0) void'(trace_queue.pop_front());
+  endtask
+
+  // A round past the model's last, in a decode the model ended early. The
+  // walk may go on until the lagging check reports, at most CRC_LAG_ROUNDS
+  // rounds, and they must be the rounds of the walk carried on as if no slot
+  // were flagged.
+  task automatic check_lag_round(core_case c);
+    int r = c.rounds_seen;
+    int count;
+    logic [L-1:0] active;
+    bit differs;
+
+    c.extra_rounds++;
+    if (c.extra_rounds > LagRoundsMax) begin
+      fail(c, $sformatf(
+           "%0d selection rounds after the model's early end at round %0d, CRC_LAG_ROUNDS is %0d",
+           c.extra_rounds,
+           c.rounds,
+           LagRoundsMax
+           ));
+    end
+    if (r >= c.walk_rounds) begin
+      fail(c, $sformatf("selection round %0d beyond the end of the walk at %0d", r, c.walk_rounds));
+    end
+
+    count   = bng_dpi_dec_round_active(c.dec, r);
+    active  = L'((1 << count) - 1);
+    differs = trace_sel.active !== active;
+    for (int slot = 0; slot < count; slot++) begin
+      differs |= int'(trace_sel.parent[slot]) != bng_dpi_dec_round_parent(c.dec, r, slot);
+      differs |= int'(trace_sel.choice[slot]) != bng_dpi_dec_round_choice(c.dec, r, slot);
+      differs |= int'(trace_metrics[slot]) != bng_dpi_dec_round_metric(c.dec, r, slot);
+    end
+    if (differs) begin
+      fail(c, $sformatf(
+           "lagging round %0d after the early end differs from the walk carried on, %s",
+           r,
+           round_rows(
+               c, r, count
+           )
+           ));
+    end
+    c.rounds_seen++;
+    rounds_checked++;
+  endtask
+
+  // A decode's first round has two survivors of slot 0, and every later round
+  // has at least four, which tells lagging rounds from the next decode's.
+  task automatic take_round();
+    core_case c;
+
+    if (trace_queue.size() == 0) fail(null, "selection round with no job in the core");
+    c = trace_queue[0];
+    if (c.rounds_seen >= c.rounds) begin
+      if (trace_sel.active !== L'(2'b11)) begin
+        check_lag_round(c);
+        return;
+      end
+      void'(trace_queue.pop_front());
+      if (trace_queue.size() == 0) begin
+        fail(c, "a first selection round follows this decode with no job loaded");
+      end
+      c = trace_queue[0];
+    end
+    if (!c.load_done_seen) fail(c, "selection round before load_done");
+    check_round(c);
   endtask
 
   initial begin : trace_monitor
     forever begin
       @(negedge clk);
-      if (started && rst_ni && trace_valid) begin
-        if (trace_queue.size() == 0) fail(null, "selection round with no job in the core");
-        if (!trace_queue[0].load_done_seen)
-          fail(trace_queue[0], "selection round before load_done");
-        check_round(trace_queue[0]);
-      end
+      if (started && rst_ni && trace_valid) take_round();
     end
   end
 
@@ -457,14 +555,24 @@ module tb_core;
   // Job submission
   // ==========================================================================
 
-  function automatic core_case submit(string group, int a, int e, real snr_db, int flags,
-                                      rnti_kind_e rnti_kind, expect_e outcome);
+  function automatic core_case make_case(string group, int a, int e, real snr_db, int flags,
+                                         rnti_kind_e rnti_kind, expect_e outcome);
     core_case c = new(
         group, a, e, int'(rng.next32() & 32'h7FFF_FFFF), snr_db, flags, rnti_kind, outcome
     );
     if (!c.create(rng)) fail(c, "the model refused a valid job");
+    return c;
+  endfunction
+
+  function automatic void enqueue(core_case c);
     load_queue.push_back(c);
     submitted++;
+  endfunction
+
+  function automatic core_case submit(string group, int a, int e, real snr_db, int flags,
+                                      rnti_kind_e rnti_kind, expect_e outcome);
+    core_case c = make_case(group, a, e, snr_db, flags, rnti_kind, outcome);
+    enqueue(c);
     return c;
   endfunction
 
@@ -539,7 +647,14 @@ module tb_core;
         '{"16K < 9E by 16", 56, 144, 7, ModeRepetition},
         '{"16K = 9E", 57, 144, 8, ModeShortening},
         '{"16K < 9E by 16", 137, 288, 8, ModeRepetition},
-        '{"16K = 9E", 138, 288, 9, ModeShortening}
+        '{"16K = 9E", 138, 288, 9, ModeShortening},
+        '{"E = N - 1 puncture", 40, 511, 9, ModePuncturing},
+        '{"E = N repetition", 40, 512, 9, ModeRepetition},
+        '{"16K > 7E shorten", 40, 146, 8, ModeShortening},
+        '{"16K < 7E puncture", 40, 147, 8, ModePuncturing},
+        '{"E = N - 1 shorten", 100, 255, 8, ModeShortening},
+        '{"E = N repetition", 100, 256, 8, ModeRepetition},
+        '{"E > 2N", 100, 1100, 9, ModeRepetition}
     };
 
     foreach (corners[i]) begin
@@ -611,6 +726,130 @@ module tb_core;
   endtask
 
   // ==========================================================================
+  // Fast leaves
+  // ==========================================================================
+
+  // Leaf kinds as counted by the model: 2 REP, 3 RATE1, 4 SPC
+  typedef struct {
+    string name;
+    int    a;
+    int    e;
+    int    kind;
+    int    size;
+  } leaf_case_t;
+
+  // Codes whose largest leaf of a kind has the largest size that kind can
+  // take, found from the model's labels over every (A, E). No code has a REP
+  // leaf above 256.
+  task automatic run_leaves();
+    leaf_case_t cases[$];
+    cases = '{
+        '{"REP 256, puncture", 12, 292, 2, 256},
+        '{"REP 256, repetition", 16, 512, 2, 256},
+        '{"REP 256, E > 2N", 18, 2042, 2, 256},
+        '{"RATE1 32, N = 64", 22, 46, 3, 32},
+        '{"RATE1 32, shorten", 140, 164, 3, 32},
+        '{"RATE1 32, E > 2N", 140, 2048, 3, 32},
+        '{"SPC 32, N = 64", 21, 46, 4, 32},
+        '{"SPC 32, repetition", 100, 1024, 4, 32},
+        '{"SPC 32, shorten", 140, 260, 4, 32}
+    };
+
+    foreach (cases[i]) begin
+      leaf_case_t leaf = cases[i];
+      core_case   c;
+
+      c = submit(leaf.name, leaf.a, leaf.e, 0.0, JobNoiseless, RntiOne, ExpectDetect);
+      if (bng_dpi_dec_leaf_size_max(c.dec, leaf.kind) != leaf.size) begin
+        fail(c, $sformatf(
+             "directed case misplaced: largest leaf of kind %0d is %0d, intended %0d",
+             leaf.kind,
+             bng_dpi_dec_leaf_size_max(
+                 c.dec, leaf.kind
+             ),
+             leaf.size
+             ));
+      end
+      void'(submit(
+          leaf.name, leaf.a, leaf.e, waterfall_snr(leaf.a, leaf.e), 0, RntiOne, ExpectAny
+      ));
+      void'(submit(
+          leaf.name, leaf.a, leaf.e, waterfall_snr(leaf.a, leaf.e) - 1.0, 0, RntiOne, ExpectAny
+      ));
+      void'(submit(
+          {leaf.name, ", saturated"}, leaf.a, leaf.e, 0.0, JobSaturated, RntiOne, ExpectDetect
+      ));
+    end
+  endtask
+
+  // CRC bits decided in REP, RATE1 and SPC leaves, with u and x apart on the
+  // best path in at least one of them, so a leaf that hands x to the CRC
+  // fails. A = 140, E = 308 places CRC bits in all three kinds; no A = 40
+  // code has one in a REP leaf.
+  task automatic run_dr4();
+    int payloads[$] = '{40, 40, 140, 140, 140};
+    int sizes[$] = '{1024, 108, 308, 2048, 260};
+
+    foreach (payloads[i]) begin
+      for (int trial = 0; trial < 4; trial++) begin
+        bit noiseless = trial < 2;
+        real snr = noiseless ? 0.0 : waterfall_snr(payloads[i], sizes[i]);
+        int flags = noiseless ? JobNoiseless : 0;
+        expect_e outcome = noiseless ? ExpectDetect : ExpectAny;
+        core_case c = null;
+        int differing = 0;
+        int tries = 0;
+
+        // Draw seeds until the best path has a CRC bit with u and x apart
+        while (differing == 0 && tries < 32) begin
+          if (c != null) c.dispose();
+          c = make_case("DR4 u and x", payloads[i], sizes[i], snr, flags, RntiOne, outcome);
+          differing = bng_dpi_dec_crc_bits_ux(c.dec);
+          tries++;
+        end
+        if (differing == 0) fail(c, "no seed gives a CRC bit with u and x apart");
+        enqueue(c);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Early termination with a lagging CRC check
+  // ==========================================================================
+
+  // Decodes the model ends early are followed at once by the next load, so
+  // the lagging rounds of one decode meet the first rounds of the next.
+  task automatic run_lag();
+    int early_jobs = 0;
+
+    for (int i = 0; i < 36; i++) begin
+      int a = (i % 4 == 0) ? A_MIN : (i % 4 == 1) ? 40 : (i % 4 == 2) ? 100 : A_MAX;
+      int e = pick_e(a);
+      core_case c;
+
+      case (i % 6)
+        0: c = submit("noise only", a, e, waterfall_snr(a, e), JobNoiseOnly, RntiFour, ExpectEarly);
+        1: c = submit("no valid RNTI", a, e, 0.0, JobNoiseless, RntiNone, ExpectNone);
+        2:
+        c = submit("below the waterfall", a, e, waterfall_snr(a, e) - 4.0, 0, RntiOne, ExpectAny);
+        3:
+        c = submit("noise only", a, e, waterfall_snr(a, e) + 3.0, JobNoiseOnly, RntiOne,
+                   ExpectEarly);
+        4: c = submit("wrong RNTI", a, e, 0.0, JobNoiseless, RntiRandom, ExpectAny);
+        default: c = submit("after an early end", a, e, 0.0, JobNoiseless, RntiOne, ExpectDetect);
+      endcase
+      if (bng_dpi_dec_early(c.dec) != 0) early_jobs++;
+    end
+    drain();
+
+    $display(
+        "tb_core: %0d of %0d decodes ended early in the model, %0d showed lagging rounds, %0d rounds in all, at most %0d in one (CRC_LAG_ROUNDS %0d)",
+        early_jobs, submitted, lag_decodes, lag_rounds_seen, lag_rounds_most, LagRoundsMax);
+    if (early_jobs < 12)
+      fail(null, $sformatf("only %0d decodes ended early in the model", early_jobs));
+  endtask
+
+  // ==========================================================================
   // Reset in mid-traffic
   // ==========================================================================
 
@@ -662,25 +901,58 @@ module tb_core;
   // Cycle counts
   // ==========================================================================
 
+  // Decode cycles of one decode alone (busy_o high) and start to start over
+  // eight decodes back to back, beside the model's cost counts. The budget is
+  // the architecture's estimate for A = 140 at N = 512. A miss is printed, and
+  // only a functional mismatch fails.
+  localparam int DecodeBudget = 500;
+
+  // A noise-only case is drawn again until the model ends it before its last
+  // leaf, so the early end shows in the cycles
+  function automatic core_case cycle_case(int a, int e, bit noise);
+    core_case c = null;
+    int tries = 0;
+    do begin
+      if (c != null) c.dispose();
+      c = make_case(
+          "cycles",
+          a,
+          e,
+          noise ? -4.0 : 0.0,
+          noise ? JobNoiseOnly : JobNoiseless,
+          RntiFour,
+          noise ? ExpectEarly : ExpectDetect
+      );
+      tries++;
+    end while (noise && c.rounds == c.walk_rounds && tries < 64);
+    if (noise && c.rounds == c.walk_rounds) fail(c, "no noise-only seed ends before the last leaf");
+    enqueue(c);
+    return c;
+  endfunction
+
   task automatic run_cycles();
-    int payloads[$] = '{40, 100, 140};
-    int sizes[$] = '{1024, 512, 2048};
+    int payloads[$] = '{40, 100, 140, 140};
+    int sizes[$] = '{1024, 512, 2048, 2048};
 
     $display(
-        "core-cycles:   A     E    N  load_done>result  decode(busy)  start-to-start  model step cycles  model rounds");
+        "core-cycles:   A     E    N  input       decode(busy)  start-to-start  model steps  step cycles  rounds  walk rounds  RTL rounds  budget  verdict");
 
     foreach (payloads[i]) begin
+      bit noise = i == 3;
       core_case single;
       core_case stream[$];
-      int step_cycles;
-      int rounds;
       string busy_text;
+      string budget_text = "-";
+      string verdict = "-";
       real interval;
+      int steps;
+      int step_cycles;
 
       // One decode alone
-      single = submit("cycles", payloads[i], sizes[i], 0.0, JobNoiseless, RntiOne, ExpectDetect);
+      single = cycle_case(payloads[i], sizes[i], noise);
+      if (single.n != N_MAX) fail(single, "cycle case is not at N = 512");
+      steps = bng_dpi_dec_node_steps(single.dec);
       step_cycles = bng_dpi_dec_step_cycles(single.dec);
-      rounds = single.rounds;
       drain();
       repeat (8) @(posedge clk);
       busy_text = "-";
@@ -689,16 +961,20 @@ module tb_core;
       end
 
       // Eight decodes back to back
-      for (int j = 0; j < 8; j++) begin
-        stream.push_back(
-            submit("cycles", payloads[i], sizes[i], 0.0, JobNoiseless, RntiOne, ExpectDetect));
-      end
+      for (int j = 0; j < 8; j++) stream.push_back(cycle_case(payloads[i], sizes[i], noise));
       drain();
       interval = real'(stream[7].offer_cycle - stream[1].offer_cycle) / 6.0;
 
-      $display("core-cycles: %3d  %4d  %3d  %16d  %12s  %14.1f  %17d  %12d", payloads[i], sizes[i],
-               single.n, single.offer_cycle - single.load_done_cycle, busy_text, interval,
-               step_cycles, rounds);
+      if (payloads[i] == A_MAX && !noise) begin
+        budget_text = $sformatf("%0d", DecodeBudget);
+        verdict = (interval <= real'(DecodeBudget)) ? "MET" : "MISS";
+      end
+
+      $display(
+          "core-cycles: %3d  %4d  %3d  %-10s  %12s  %14.1f  %11d  %11d  %6d  %11d  %10d  %6s  %s",
+          payloads[i], sizes[i], single.n, noise ? "noise only" : "noiseless", busy_text, interval,
+          steps, step_cycles, single.rounds, single.walk_rounds, single.rounds_seen, budget_text,
+          verdict);
     end
   endtask
 
@@ -825,6 +1101,14 @@ module tb_core;
       "corners":   run_corners();
       "noiseless": run_noiseless();
       "early":     run_early();
+      "leaves":    run_leaves();
+      "dr4":       run_dr4();
+      "lag": begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        stall_percent = 0;
+        run_lag();
+      end
       "b2b": begin
         stall_percent = plusarg_int("stall_percent", 20);
         stall_max     = plusarg_int("stall_max", 3000);

@@ -132,7 +132,7 @@ module tb_crc_scan;
     if (j.job == null) $fatal(1, "tb_crc_scan: the model refused A=%0d E=%0d", a, e);
     j.n = 1 << bng_dpi_job_n_log2(j.job);
 
-    j.dec = bng_dpi_decode(j.job, 0, 0, 0, 0, 0, 1, 1);
+    j.dec = bng_dpi_decode(j.job, 0, 0, 0, 0, 0, 1);
     j.detected = bng_dpi_dec_detected(j.dec) != 0;
     j.early = bng_dpi_dec_early(j.dec) != 0;
     j.margin = j.detected ? bng_dpi_dec_margin(j.dec) : 0;

@@ -189,13 +189,12 @@ def noiseless(model, seed):
                 write_vectors(path, a, e, rnti, frames, flags=1)
                 rntis = ",".join(f"{v:#06x}" for v in others[:2] + [rnti] + others[2:])
                 for extra in (["--fixed"], ["--double"]):
-                    for fast in ("0", "1"):
-                        summary = run_decode(model, path, extra + ["--fast-leaves", fast, "--rnti", rntis])
-                        runs += 1
-                        if summary.get("frame_errors") != "0" or summary.get("false_detections") != "0":
-                            failures += 1
-                            print(f"check_chain: noiseless A={a} E={e} {extra[0]} fast_leaves {fast}: "
-                                  f"{summary.get('frame_errors')} errors")
+                    summary = run_decode(model, path, extra + ["--rnti", rntis])
+                    runs += 1
+                    if summary.get("frame_errors") != "0" or summary.get("false_detections") != "0":
+                        failures += 1
+                        print(f"check_chain: noiseless A={a} E={e} {extra[0]}: "
+                              f"{summary.get('frame_errors')} errors")
     print(f"check_chain: noiseless, {runs} decode runs of 3 frames, A = 12 to 140, RNTI in slot 2")
     if failures:
         print(f"check_chain: FAIL, {failures} noiseless runs missed a detection")

@@ -68,14 +68,17 @@ class Path:
 
 
 class Decoder:
-    def __init__(self, chan, frozen, a, rnti_valid, fast_leaves):
+    def __init__(self, chan, frozen, a, rnti_valid, walk_on=False):
         self.n = len(chan)
         self.chan = np.array(chan, dtype=np.int64)
         self.frozen = np.array(frozen, dtype=np.int64)
         self.a = a
         self.k = int(self.n - self.frozen.sum())
         self.pi = [int(v) for v in polar_precode_interleave(self.k)]
-        self.fast = fast_leaves
+        self.walk_on = walk_on
+        self.early = False
+        self.size_max = {}
+        self.crc_bits_ux = 0
         self.xm = [x_mod_g(m) for m in range(a + 48)]
         seed = 0
         for m in range(a + 24, a + 48):
@@ -105,8 +108,6 @@ class Decoder:
     def is_leaf(self, label, size):
         if label == RATE0 or size == 1:
             return True
-        if not self.fast:
-            return False
         return label == REP or (label in (RATE1, SPC) and size <= LEAF_MAX)
 
     def alpha(self, path, depth):
@@ -131,6 +132,8 @@ class Decoder:
 
     def leaf(self, depth, base, size, label):
         self.leaves += 1
+        kind = RATE0 if label == RATE0 else ("single" if size == 1 else label)
+        self.size_max[kind] = max(self.size_max.get(kind, 0), size)
         if label == RATE0:
             for path in self.paths:
                 alpha = self.alpha(path, depth)
@@ -186,9 +189,12 @@ class Decoder:
         # Information bits and CRC
         info = [i for i in range(size) if not self.frozen[base + i]]
         first = self.decided
-        for path in self.paths:
+        for slot, path in enumerate(self.paths):
             u = polar_transform(path.x[base:base + size])
             path.u.extend(int(u[i]) for i in info)
+            if slot == 0:
+                self.crc_bits_ux += sum(1 for n, i in enumerate(info)
+                                        if self.pi[first + n] >= self.a and u[i] != path.x[base + i])
             for j in range(first, first + len(info)):
                 idx = self.pi[j]
                 if idx < self.a and path.u[j]:
@@ -207,7 +213,8 @@ class Decoder:
                     path.flag |= path.mask == 0
         self.decided = first + len(info)
         if all(path.flag for path in self.paths):
-            self.stop = True
+            self.early = True
+            self.stop = not self.walk_on
 
     def walk(self, depth, j):
         size = self.n >> depth
@@ -241,8 +248,8 @@ class Decoder:
 
     def run(self):
         self.walk(0, 0)
-        result = {"early": int(self.stop), "detected": 0, "chosen": -1, "rnti_slot": -1}
-        if self.stop:
+        result = {"early": int(self.early), "detected": 0, "chosen": -1, "rnti_slot": -1}
+        if self.early:
             return result
         unflagged = [s for s, p in enumerate(self.paths) if not p.flag]
         if not unflagged:
@@ -270,7 +277,7 @@ def load(path):
     for name in ("bng_dpi_job_new", "bng_dpi_decode"):
         getattr(lib, name).restype = ctypes.c_void_p
     lib.bng_dpi_job_new.argtypes = [ctypes.c_int] * 4 + [ctypes.c_double, ctypes.c_int]
-    lib.bng_dpi_decode.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 7
+    lib.bng_dpi_decode.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 6
     lib.bng_dpi_dec_free.argtypes = [ctypes.c_void_p]
     lib.bng_dpi_job_free.argtypes = [ctypes.c_void_p]
     return lib
@@ -282,17 +289,19 @@ def call(lib, name, *args):
     return function(*args)
 
 
-def compare(lib, a, e, seed, snr, flags, valid, fast):
+def compare(lib, a, e, seed, snr, flags, valid):
     job = lib.bng_dpi_job_new(a, e, 0x1234, seed, snr, flags)
     if not job:
         raise RuntimeError(f"A={a} E={e}: job refused")
     n = 1 << call(lib, "bng_dpi_job_n_log2", job)
     chan = [call(lib, "bng_dpi_job_chan_llr", job, i) for i in range(n)]
     frozen = [call(lib, "bng_dpi_job_frozen", job, i) for i in range(n)]
-    dec = lib.bng_dpi_decode(job, valid, *RNTIS, fast, 0)
+    dec = lib.bng_dpi_decode(job, valid, *RNTIS, 0)
 
-    ref = Decoder(chan, frozen, a, valid, fast)
+    ref = Decoder(chan, frozen, a, valid)
     expected = ref.run()
+    walk = Decoder(chan, frozen, a, valid, walk_on=True)
+    walk.run()
     problems = []
 
     def check(name, got, want):
@@ -300,7 +309,8 @@ def compare(lib, a, e, seed, snr, flags, valid, fast):
             problems.append(f"{name}: model {got}, second implementation {want}")
 
     check("rounds", call(lib, "bng_dpi_dec_rounds", dec), len(ref.rounds))
-    for r, (metrics, parents, choices) in enumerate(ref.rounds[:call(lib, "bng_dpi_dec_rounds", dec)]):
+    check("walk rounds", call(lib, "bng_dpi_dec_walk_rounds", dec), len(walk.rounds))
+    for r, (metrics, parents, choices) in enumerate(walk.rounds[:call(lib, "bng_dpi_dec_walk_rounds", dec)]):
         got_active = call(lib, "bng_dpi_dec_round_active", dec, r)
         if got_active != len(metrics):
             problems.append(f"round {r}: active {got_active}, expected {len(metrics)}")
@@ -316,6 +326,9 @@ def compare(lib, a, e, seed, snr, flags, valid, fast):
     check("node steps", call(lib, "bng_dpi_dec_node_steps", dec), ref.steps)
     check("step cycles", call(lib, "bng_dpi_dec_step_cycles", dec), ref.cycles)
     check("leaves", call(lib, "bng_dpi_dec_leaves", dec), ref.leaves)
+    for kind, name in enumerate((RATE0, "single", REP, RATE1, SPC)):
+        check(f"largest leaf {kind}", call(lib, "bng_dpi_dec_leaf_size_max", dec, kind), ref.size_max.get(name, 0))
+    check("CRC bits with u and x apart", call(lib, "bng_dpi_dec_crc_bits_ux", dec), ref.crc_bits_ux)
     active = call(lib, "bng_dpi_dec_final_active", dec)
     check("final active", active, len(ref.paths))
     for s in range(min(active, len(ref.paths))):
@@ -334,7 +347,7 @@ def compare(lib, a, e, seed, snr, flags, valid, fast):
     correct = expected["detected"] and expected.get("payload") == truth and expected.get("rnti") == 0x1234
     lib.bng_dpi_dec_free(ctypes.c_void_p(dec))
     lib.bng_dpi_job_free(ctypes.c_void_p(job))
-    return problems, len(ref.rounds), expected, correct
+    return problems, len(walk.rounds), expected, correct
 
 
 def main():
@@ -355,24 +368,23 @@ def main():
     failures = 0
     total = 0
     for a, e, snr, flags, valid in cases:
-        for fast in (0, 1):
-            outcome = {"detected": 0, "correct": 0, "early": 0, "rounds": 0}
-            for frame in range(args.frames):
-                seed = args.seed * 1000 + frame
-                problems, rounds, expected, correct = compare(lib, a, e, seed, snr, flags, valid, fast)
-                total += 1
-                outcome["detected"] += expected["detected"]
-                outcome["correct"] += int(bool(correct))
-                outcome["early"] += expected["early"]
-                outcome["rounds"] += rounds
-                if problems:
-                    failures += 1
-                    print(f"check_scl: A={a} E={e} {snr:+.1f} dB flags {flags} fast_leaves {fast} seed {seed}:")
-                    for line in problems[:4]:
-                        print(f"check_scl:   {line}")
-            print(f"check_scl: A={a:<3} E={e:<4} {snr:+5.1f} dB flags {flags} valid {valid:#x} fast_leaves {fast}: "
-                  f"{args.frames} frames, {outcome['detected']} detected, {outcome['correct']} correct, "
-                  f"{outcome['early']} early, {outcome['rounds']} rounds compared")
+        outcome = {"detected": 0, "correct": 0, "early": 0, "rounds": 0}
+        for frame in range(args.frames):
+            seed = args.seed * 1000 + frame
+            problems, rounds, expected, correct = compare(lib, a, e, seed, snr, flags, valid)
+            total += 1
+            outcome["detected"] += expected["detected"]
+            outcome["correct"] += int(bool(correct))
+            outcome["early"] += expected["early"]
+            outcome["rounds"] += rounds
+            if problems:
+                failures += 1
+                print(f"check_scl: A={a} E={e} {snr:+.1f} dB flags {flags} seed {seed}:")
+                for line in problems[:4]:
+                    print(f"check_scl:   {line}")
+        print(f"check_scl: A={a:<3} E={e:<4} {snr:+5.1f} dB flags {flags} valid {valid:#x}: "
+              f"{args.frames} frames, {outcome['detected']} detected, {outcome['correct']} correct, "
+              f"{outcome['early']} early, {outcome['rounds']} rounds compared")
     if failures:
         print(f"check_scl: FAIL, {failures} of {total} decodes differ")
         return 1

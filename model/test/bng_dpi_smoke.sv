@@ -22,14 +22,17 @@ module bng_dpi_smoke;
     if (bng_dpi_job_n_log2(job) != 9 || bng_dpi_job_k(job) != 64) errors++;
     if (bng_dpi_job_mode(job) != ModeRepetition) errors++;
 
-    dec = bng_dpi_decode(job, 'b0011, 'h1234, 'h4601, 0, 0, 0, 0);
+    dec = bng_dpi_decode(job, 'b0011, 'h1234, 'h4601, 0, 0, 0);
     if (bng_dpi_dec_detected(dec) != 1 || bng_dpi_dec_rnti_slot(dec) != 1) errors++;
     if (bng_dpi_dec_rnti(dec) != 'h4601 || bng_dpi_dec_early(dec) != 0) errors++;
     for (int i = 0; i < 40; i++) begin
       if (bng_dpi_dec_payload_bit(dec, i) != bng_dpi_job_payload_bit(job, i)) errors++;
     end
-    if (bng_dpi_dec_rounds(dec) != 64 || bng_dpi_dec_round_active(dec, 63) != 8) errors++;
-    if (bng_dpi_dec_round_metric(dec, 63, 0) != 0) errors++;
+    // Fast-leaf walk of K = 64 at N = 512, as in the decode cost table
+    if (bng_dpi_dec_rounds(dec) != 55 || bng_dpi_dec_walk_rounds(dec) != 55) errors++;
+    if (bng_dpi_dec_round_active(dec, 54) != 8 || bng_dpi_dec_round_metric(dec, 54, 0) != 0)
+      errors++;
+    if (bng_dpi_dec_leaves_kind(dec, 2) != 10 || bng_dpi_dec_leaves_kind(dec, 4) != 8) errors++;
 
     // Stored LLRs pushed back through an empty job give the same channel LLRs
     copy = bng_dpi_job_empty(40, 1024);
