@@ -7,6 +7,7 @@
 
 #include "bng_dpi.h"
 #include "bng_model.h"
+#include "bng_occ.h"
 
 // ----------------------------------------------------------------------------
 // Code parameters
@@ -202,11 +203,15 @@ void bng_polar_transform(uint8_t *bits, int n) {
   }
 }
 
-void bng_encode(const bng_code_t *code, const uint8_t *payload, int rnti, uint8_t *codeword,
-                uint8_t *ebits) {
-  uint8_t block[BNG_K_IL_MAX];
-  bng_crc_attach(payload, code->a, rnti, block);
+// CRC bit decided last, as its index in the CRC-attached block
+static int last_crc_bit(const bng_code_t *code) {
+  int j = code->k - 1;
+  while (code->pi[j] < code->a) j--;
+  return code->pi[j];
+}
 
+static void encode_block(const bng_code_t *code, const uint8_t *block, uint8_t *codeword,
+                         uint8_t *ebits) {
   memset(codeword, 0, (size_t)code->n);
   for (int j = 0; j < code->k; j++) codeword[code->info_pos[j]] = block[code->pi[j]];
   bng_polar_transform(codeword, code->n);
@@ -224,6 +229,13 @@ void bng_encode(const bng_code_t *code, const uint8_t *payload, int rnti, uint8_
     }
     ebits[k] = codeword[code->jmap[n]];
   }
+}
+
+void bng_encode(const bng_code_t *code, const uint8_t *payload, int rnti, uint8_t *codeword,
+                uint8_t *ebits) {
+  uint8_t block[BNG_K_IL_MAX];
+  bng_crc_attach(payload, code->a, rnti, block);
+  encode_block(code, block, codeword, ebits);
 }
 
 // ----------------------------------------------------------------------------
@@ -255,6 +267,15 @@ void bng_make_frame(const bng_code_t *code, int rnti, uint64_t seed, uint64_t fr
   if (flags & BNG_JOB_NOISE_ONLY) {
     memset(payload, 0, (size_t)code->a);
     memset(ebits, 0, (size_t)code->e);
+  } else if (flags & BNG_JOB_LATE_CRC) {
+    // Inverting the CRC bit decided last leaves the correct path unflagged
+    // until the last leaf. The plain leaf set can still correct that one
+    // bit, so the frame is meant for the fast-leaf decoder.
+    uint8_t block[BNG_K_IL_MAX];
+    for (int i = 0; i < code->a; i++) payload[i] = (uint8_t)(bng_rng_next(&rng) >> 63);
+    bng_crc_attach(payload, code->a, rnti, block);
+    block[last_crc_bit(code)] ^= 1;
+    encode_block(code, block, codeword, ebits);
   } else {
     for (int i = 0; i < code->a; i++) payload[i] = (uint8_t)(bng_rng_next(&rng) >> 63);
     bng_encode(code, payload, rnti, codeword, ebits);

@@ -26,15 +26,17 @@ typedef struct {
   int first_cce;
   int a;
   int e;
+  int first_pair;
+  int last_pair;
   uint64_t merged;
   int invalid;
   int detected;
   int early;
+  int rounds;
   uint32_t word[OCC_WORDS];
 } occ_job_t;
 
 typedef struct {
-  int fast_leaves;
 
   // Shadowed registers
   int cce_llrs;
@@ -49,6 +51,7 @@ typedef struct {
   int flags;
 
   int ran;
+  int pairs;
   int jobs;
   occ_job_t job[OCC_JOBS];
   uint64_t used;
@@ -80,11 +83,10 @@ static occ_job_t *job_at(void *handle, int j, const char *where) {
 // Set-up
 // ----------------------------------------------------------------------------
 
-void *bng_occ_new(int build_scan, int fast_leaves) {
+void *bng_occ_new(int build_scan) {
   if (build_scan) occ_fail("bng_occ_new", "the scan build is not modelled", build_scan);
   occ_t *occ = (occ_t *)calloc(1, sizeof(occ_t));
   if (!occ) occ_fail("bng_occ_new", "out of memory", 0);
-  occ->fast_leaves = fast_leaves != 0;
   occ->cce_llrs = (int)BNG_RESET_CCE_LLRS;
   for (int s = 0; s < OCC_SIZES; s++) occ->sizes[s] = (int)BNG_RESET_SIZE;
   return occ;
@@ -167,9 +169,10 @@ static void decode_job(occ_t *occ, occ_job_t *job) {
     if (occ->rntis[r] & BNG_RNTI_VALID) valid_mask |= 1 << r;
     value[r] = (int)(occ->rntis[r] & BNG_RNTI_VALUE_MASK);
   }
-  void *dec = bng_dpi_decode(code, valid_mask, value[0], value[1], value[2], value[3], occ->fast_leaves, 0);
+  void *dec = bng_dpi_decode(code, valid_mask, value[0], value[1], value[2], value[3], 0);
 
   job->early = bng_dpi_dec_early(dec) != 0;
+  job->rounds = bng_dpi_dec_rounds(dec);
   job->detected = bng_dpi_dec_detected(dec) != 0;
   if (job->detected) {
     uint32_t *word = job->word;
@@ -212,6 +215,18 @@ int bng_occ_run(void *handle) {
     if (cand_sizes(occ->cands[c])) used |= 1ull << c;
   }
 
+  // Places of the pairs before merging
+  int pair[OCC_CANDS][OCC_SIZES];
+  occ->pairs = 0;
+  for (int al_log2 = (int)BNG_AL_LOG2_MAX; al_log2 >= 0; al_log2--) {
+    for (int c = 0; c < OCC_CANDS; c++) {
+      if (cand_al(occ->cands[c]) != al_log2) continue;
+      for (int s = 0; s < OCC_SIZES; s++) {
+        pair[c][s] = (cand_sizes(occ->cands[c]) >> s & 1) ? occ->pairs++ : -1;
+      }
+    }
+  }
+
   // Jobs by AL down, then candidate, then size index. Equal pairs merge
   // into the first of them.
   if (!cancelled) {
@@ -235,8 +250,10 @@ int bng_occ_run(void *handle) {
             if (cand_al(peer) == al_log2 && cand_cce(peer) == job->first_cce && (cand_sizes(peer) >> s & 1)) {
               covered[other][s] = 1;
               job->merged |= 1ull << other;
+              job->last_pair = pair[other][s];
             }
           }
+          job->first_pair = pair[c][s];
 
           int last_cce = job->first_cce + (1 << al_log2);
           if (last_cce > occ->n_cce) job->invalid |= BNG_OCC_OUTSIDE;
@@ -291,6 +308,16 @@ int bng_occ_job_size(void *occ, int j) { return job_at(occ, j, "bng_occ_job_size
 int bng_occ_job_invalid(void *occ, int j) { return job_at(occ, j, "bng_occ_job_invalid")->invalid; }
 int bng_occ_job_detected(void *occ, int j) { return job_at(occ, j, "bng_occ_job_detected")->detected; }
 int bng_occ_job_early(void *occ, int j) { return job_at(occ, j, "bng_occ_job_early")->early; }
+
+int bng_occ_job_rounds(void *occ, int j) { return job_at(occ, j, "bng_occ_job_rounds")->rounds; }
+int bng_occ_job_first_pair(void *occ, int j) { return job_at(occ, j, "bng_occ_job_first_pair")->first_pair; }
+int bng_occ_job_last_pair(void *occ, int j) { return job_at(occ, j, "bng_occ_job_last_pair")->last_pair; }
+
+int bng_occ_pairs(void *handle) {
+  occ_t *occ = as_occ(handle, "bng_occ_pairs");
+  if (!occ->ran) occ_fail("bng_occ_pairs", "bng_occ_run has not been called", 0);
+  return occ->pairs;
+}
 
 int bng_occ_job_merged(void *occ, int j, int half) {
   occ_job_t *job = job_at(occ, j, "bng_occ_job_merged");

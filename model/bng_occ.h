@@ -9,6 +9,10 @@
 extern "C" {
 #endif
 
+// Job flag of bng_dpi_job_new: the CRC bit decided last is inverted, so a
+// noiseless frame fails only at the last leaf of the fast-leaf decoder
+#define BNG_JOB_LATE_CRC 0x8
+
 // Reasons a job is invalid, returned by bng_occ_job_invalid
 #define BNG_OCC_OUTSIDE    0x1
 #define BNG_OCC_SHORT_CODE 0x2
@@ -19,7 +23,7 @@ extern "C" {
 // ----------------------------------------------------------------------------
 
 // Only the ue build is modelled, and build_scan = 1 aborts.
-void *bng_occ_new(int build_scan, int fast_leaves);
+void *bng_occ_new(int build_scan);
 void  bng_occ_free(void *occ);
 
 // The shadowed register set as copied at GO, one register per call, by APB
@@ -50,6 +54,14 @@ int bng_occ_job_merged(void *occ, int j, int half);  // half 0: cands 0-31, 1: 3
 int bng_occ_job_invalid(void *occ, int j);
 int bng_occ_job_detected(void *occ, int j);
 int bng_occ_job_early(void *occ, int j);
+int bng_occ_job_rounds(void *occ, int j);  // selection rounds of the decode
+
+// Place of job j in the order of (candidate, size) pairs before merging, as
+// the pair of its lowest and of its highest candidate. Core 0 reaches a job
+// at its first pair and core 1 at its last.
+int bng_occ_pairs(void *occ);
+int bng_occ_job_first_pair(void *occ, int j);
+int bng_occ_job_last_pair(void *occ, int j);
 
 // Predicted detection record word w of job j, with the core bit 0
 int bng_occ_job_word(void *occ, int j, int w);

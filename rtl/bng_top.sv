@@ -12,7 +12,7 @@ module bng_top
 `else
     parameter build_e      Build    = BUILD_UE,
 `endif
-    parameter int unsigned NumCores = 1
+    parameter int unsigned NumCores = NUM_CORES
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -8,6 +8,9 @@ class bng_apb_host;
   bng_rng            rng;
   semaphore          lock;
 
+  // Time of the access phase that completed last, sampled like the response
+  realtime           done_time;
+
   function new(virtual bng_apb_if vif, longint unsigned seed);
     this.vif = vif;
     rng = new(seed);
@@ -46,6 +49,7 @@ class bng_apb_host;
     end
     rdata = vif.prdata;
     error = vif.pslverr;
+    done_time = $realtime;
 
     @(negedge vif.clk_i);
     idle();

@@ -33,6 +33,9 @@ class bng_axi_memory;
   bng_bresp_t        b_queue[$];
   bit                b_active;
 
+  // Time of the last write response of each record address
+  realtime           response_time[int unsigned];
+
   int                bursts;
   int                committed;
   int                responses;
@@ -135,6 +138,7 @@ class bng_axi_memory;
       end
       #(SettlePs);
       if (b_active && vif.rst_ni && vif.bready) begin
+        response_time[b_queue[0].addr] = $realtime;
         void'(b_queue.pop_front());
         b_active = 1'b0;
         responses++;

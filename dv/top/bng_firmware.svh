@@ -22,6 +22,7 @@ class bng_firmware;
 
   // Interrupt service
   bit                serve = 1'b1;
+  bit                in_service;
   int                drain_limit;
   int                irq_count;
   int                done_irqs;
@@ -96,6 +97,7 @@ class bng_firmware;
     expected.push_back(occ);
     apb.write(BNG_REG_GO, (buffer & BNG_GO_BUFFER_MASK) | (reuse ? BNG_GO_REUSE : 0));
     occ.go_cycle = vif.cycle;
+    occ.go_time = apb.done_time;
     bng_log::note($sformatf("GO %0d on buffer %0d, reuse %0d: %0d jobs, %0d decodes, %0d detections predicted",
                             occ.occasion, buffer, reuse, occ.jobs, occ.predicted_decodes(),
                             occ.predicted_detections()));
@@ -142,8 +144,16 @@ class bng_firmware;
     end
   endtask
 
+  // A service in progress finishes its register accesses, so a reset of
+  // the block must wait for it
+  task automatic stop_service();
+    serve = 1'b0;
+    while (in_service) @(negedge vif.clk_i);
+  endtask
+
   task automatic service();
     int unsigned pending;
+    in_service = 1'b1;
     irq_count++;
     irq_cycle = vif.cycle;
     apb.read(BNG_REG_IRQ_STATUS, pending);
@@ -155,6 +165,7 @@ class bng_firmware;
     if ((pending & BNG_IRQ_W1C) != 0) apb.write(BNG_REG_IRQ_STATUS, pending & BNG_IRQ_W1C);
     if ((pending & BNG_IRQ_OCC_DONE) != 0) drain(0);
     else if ((pending & BNG_IRQ_WATERMARK) != 0) drain(drain_limit);
+    in_service = 1'b0;
   endtask
 
   // Occasion done drains the ring, because the end record may be the only
@@ -165,8 +176,8 @@ class bng_firmware;
     int taken = 0;
     apb.read(BNG_REG_RING_WR, wr);
     while ((ring_rd & BNG_RING_PTR_MASK) != (wr & BNG_RING_PTR_MASK)) begin
-      int unsigned index = ring_rd & BNG_RING_IDX_MASK;
-      check_record(memory.read_record(ring_base + BNG_RECORD_BYTES * index));
+      int unsigned addr = ring_base + BNG_RECORD_BYTES * (ring_rd & BNG_RING_IDX_MASK);
+      check_record(memory.read_record(addr), addr);
       ring_rd = next(ring_rd);
       taken++;
       if (limit > 0 && taken >= limit) break;
@@ -184,7 +195,7 @@ class bng_firmware;
     return wrap | index;
   endfunction
 
-  function void check_record(record_t record);
+  function void check_record(record_t record, int unsigned addr);
     int kind = record[BNG_REC_W_HEADER] & BNG_REC_TYPE_MASK;
     int number = (record[BNG_REC_W_HEADER] & BNG_REC_OCCASION_MASK) >> BNG_REC_OCCASION_SHIFT;
     bng_expect head;
@@ -211,6 +222,7 @@ class bng_firmware;
         head.check_detection(record, cores);
       end
       BNG_REC_TYPE_END: begin
+        head.end_addr = addr;
         decodes += (record[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
         early += (record[BNG_END_W_COUNTS] & BNG_END_EARLY_MASK) >> BNG_END_EARLY_SHIFT;
         head.end_cycle = vif.cycle;

@@ -8,16 +8,16 @@ package bng_occ_pkg;
   localparam int OccOutside   = 32'h1;
   localparam int OccShortCode = 32'h2;
   localparam int OccShortFill = 32'h4;
+
+  // Job flag of bng_dpi_job_new that inverts the CRC bit decided last
+  localparam int JobLateCrc   = 32'h8;
   // verilator lint_on UNUSEDPARAM
 
   // ==========================================================================
   // Set-up
   // ==========================================================================
 
-  import "DPI-C" function chandle bng_occ_new(
-    input int build_scan,
-    input int fast_leaves
-  );
+  import "DPI-C" function chandle bng_occ_new(input int build_scan);
   import "DPI-C" function void bng_occ_free(input chandle occ);
 
   import "DPI-C" function void bng_occ_set_reg(
@@ -71,6 +71,19 @@ package bng_occ_pkg;
     input int j
   );
   import "DPI-C" function int bng_occ_job_early(
+    input chandle occ,
+    input int j
+  );
+  import "DPI-C" function int bng_occ_job_rounds(
+    input chandle occ,
+    input int j
+  );
+  import "DPI-C" function int bng_occ_pairs(input chandle occ);
+  import "DPI-C" function int bng_occ_job_first_pair(
+    input chandle occ,
+    input int j
+  );
+  import "DPI-C" function int bng_occ_job_last_pair(
     input chandle occ,
     input int j
   );

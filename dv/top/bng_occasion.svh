@@ -136,21 +136,33 @@ class bng_expect;
   bng_image        image;
   int              fill_len;
 
+  // Jobs in issue order, as the model merges them
   int              jobs;
+  int              pairs;
   int              cand[$];
   int              size[$];
+  int              first_pair[$];
+  int              last_pair[$];
   longint unsigned merged[$];
   int              invalid[$];
   bit              detected[$];
   bit              early[$];
+  int              rounds[$];
   bit              seen[$];
   record_t         words[$];
   record_t         end_words;
   longint unsigned used;
 
+  // Detections in arrival order, as job index and core
+  int              seen_job[$];
+  int              seen_core[$];
+  int              core_detections[2];
+
   record_t         end_seen;
   int              detections_seen;
   longint unsigned go_cycle;
+  realtime         go_time;
+  int unsigned     end_addr;
   longint unsigned end_cycle;
   bit              ended;
 
@@ -172,7 +184,7 @@ class bng_expect;
 
   // Runs the occasion model on the shadowed set and the buffer contents
   function void predict();
-    chandle occ = bng_occ_new(0, 1);
+    chandle occ = bng_occ_new(0);
     int unsigned offsets[$];
     int unsigned values[$];
 
@@ -186,23 +198,30 @@ class bng_expect;
     bng_occ_set_number(occ, occasion);
     bng_occ_set_flags(occ, flags & (BNG_END_CANCELLED | BNG_END_REUSED));
     jobs = bng_occ_run(occ);
+    pairs = bng_occ_pairs(occ);
 
     cand.delete();
     size.delete();
+    first_pair.delete();
+    last_pair.delete();
     merged.delete();
     invalid.delete();
     detected.delete();
     early.delete();
+    rounds.delete();
     seen.delete();
     words.delete();
     for (int j = 0; j < jobs; j++) begin
       record_t record = '0;
       cand.push_back(bng_occ_job_cand(occ, j));
       size.push_back(bng_occ_job_size(occ, j));
+      first_pair.push_back(bng_occ_job_first_pair(occ, j));
+      last_pair.push_back(bng_occ_job_last_pair(occ, j));
       merged.push_back({32'(bng_occ_job_merged(occ, j, 1)), 32'(bng_occ_job_merged(occ, j, 0))});
       invalid.push_back(bng_occ_job_invalid(occ, j));
       detected.push_back(1'(bng_occ_job_detected(occ, j)));
       early.push_back(1'(bng_occ_job_early(occ, j)));
+      rounds.push_back(bng_occ_job_rounds(occ, j));
       seen.push_back(1'b0);
       if (detected[j]) for (int w = 0; w < 16; w++) record[w] = bng_occ_job_word(occ, j, w);
       words.push_back(record);
@@ -238,6 +257,9 @@ class bng_expect;
     return text;
   endfunction
 
+  // Each core runs its jobs one after the other, core 0 from the front of
+  // the order and core 1 from the back, so the detections of one core
+  // arrive in its walking order.
   function void check_detection(record_t record, int cores);
     int cand_index = (record[BNG_DET_W_JOB] & BNG_DET_CAND_MASK) >> BNG_DET_CAND_SHIFT;
     int size_index = (record[BNG_DET_W_JOB] & BNG_DET_SIZE_IDX_MASK) >> BNG_DET_SIZE_IDX_SHIFT;
@@ -262,17 +284,33 @@ class bng_expect;
       return;
     end
     seen[match] = 1'b1;
-    if (core >= cores) bng_log::error($sformatf("%s: detection from core %0d of %0d", name(), core, cores));
     masked[BNG_DET_W_JOB] &= ~BNG_DET_CORE_MASK;
     if (masked != words[match])
       bng_log::error($sformatf("%s: detection record differs from the model\n  seen    %s\n  expected%s",
                                name(), dump(masked), dump(words[match])));
+    if (core >= cores) begin
+      bng_log::error($sformatf("%s: detection from core %0d of %0d", name(), core, cores));
+      return;
+    end
+
+    for (int k = seen_job.size() - 1; k >= 0; k--) begin
+      int other = seen_job[k];
+      if (seen_core[k] != core) continue;
+      if (core == 0 && first_pair[other] > first_pair[match] ||
+          core == 1 && last_pair[other] < last_pair[match])
+        bng_log::error($sformatf("%s: core %0d reported candidate %0d size %0d after candidate %0d size %0d, against its walking order",
+                                 name(), core, cand_index, size_index, cand[other], size[other]));
+      break;
+    end
+    seen_job.push_back(match);
+    seen_core.push_back(core);
+    core_detections[core]++;
   endfunction
 
   function void check_end(record_t record);
     end_seen = record;
     ended = 1'b1;
-    if (exact) begin
+    if (cancelled || exact) begin
       if (record != end_words)
         bng_log::error($sformatf("%s: end record differs from the model\n  seen    %s\n  expected%s",
                                  name(), dump(record), dump(end_words)));
@@ -282,26 +320,17 @@ class bng_expect;
                                    cand[j], size[j]));
     end else begin
       bng_log::note($sformatf("%s closed after abandonment:%s", name(), dump(record)));
-      check_consistency(record);
+      check_fields(record);
     end
+    if (!cancelled) check_split(record);
   endfunction
 
-  // The occasion was abandoned or aborted at a time the model cannot know,
-  // so the record is checked against the rules every outcome obeys.
-  local function void check_consistency(record_t record);
+  // Fields of an abandoned occasion that do not depend on where it stopped
+  local function void check_fields(record_t record);
     int unsigned counts = record[BNG_END_W_COUNTS];
-    int decodes = (counts & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
-    int early_count = (counts & BNG_END_EARLY_MASK) >> BNG_END_EARLY_SHIFT;
     int seen_flags = (counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT;
-    int model_flags = (end_words[BNG_END_W_COUNTS] & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT;
-    longint unsigned skipped = {16'd0, record[BNG_END_W_SKIPPED_HI][15:0], record[BNG_END_W_SKIPPED_LO]};
-    longint unsigned invalid_seen = {16'd0, record[BNG_END_W_INVALID_HI][15:0], record[BNG_END_W_INVALID_LO]};
-    longint unsigned invalid_model = 0;
-    int decodes_sure = 0;
-    int decodes_maybe = 0;
-    int early_sure = 0;
-    int early_maybe = 0;
     int stop_flags = BNG_END_ABANDONED | BNG_END_ABORTED;
+    longint unsigned skipped = {16'd0, record[BNG_END_W_SKIPPED_HI][15:0], record[BNG_END_W_SKIPPED_LO]};
 
     if (record[BNG_REC_W_HEADER] != end_words[BNG_REC_W_HEADER])
       bng_log::error($sformatf("%s: end record header %08h", name(), record[BNG_REC_W_HEADER]));
@@ -311,56 +340,73 @@ class bng_expect;
         counts[31:22] != 0)
       bng_log::error($sformatf("%s: reserved end-record bits set:%s", name(), dump(record)));
 
-    // Flags the caller knows must match, and a stop flag is allowed
+    // Flags the caller knows must match, and a stop flag goes with skips
     if ((seen_flags & ~stop_flags & ~BNG_END_SHORT_FILL) != (flags & ~stop_flags))
       bng_log::error($sformatf("%s: end flags %02h, expected %02h plus ABANDONED or ABORTED", name(),
                                seen_flags, flags));
-    if ((seen_flags & BNG_END_SHORT_FILL) != 0 && (model_flags & BNG_END_SHORT_FILL) == 0)
-      bng_log::error($sformatf("%s: SHORT_FILL set, and no job lies past the fill", name()));
-    if (skipped != 0 && (seen_flags & stop_flags) == 0)
-      bng_log::error($sformatf("%s: candidates skipped %012h without ABANDONED or ABORTED", name(),
-                               skipped));
+    if ((skipped != 0) != ((seen_flags & stop_flags) != 0))
+      bng_log::error($sformatf("%s: skipped %012h with end flags %02h, ABANDONED or ABORTED goes with skipped jobs",
+                               name(), skipped, seen_flags));
+  endfunction
 
-    if ((skipped & ~used) != 0 || (invalid_seen & ~used) != 0)
-      bng_log::error($sformatf("%s: unused candidates listed, skipped %012h invalid %012h used %012h",
-                               name(), skipped, invalid_seen, used));
+  // Core 0 has taken every job reached at a pair below a and core 1 every
+  // job reached at or above b. Some split must give exactly the skipped and
+  // invalid masks, the counts, SHORT_FILL and the detections seen, with each
+  // detection on a core that can have run it.
+  local function void check_split(record_t record);
+    int unsigned counts = record[BNG_END_W_COUNTS];
+    int decodes = (counts & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
+    int early_count = (counts & BNG_END_EARLY_MASK) >> BNG_END_EARLY_SHIFT;
+    bit short_flag = (((counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT) & BNG_END_SHORT_FILL) != 0;
+    longint unsigned skipped = {16'd0, record[BNG_END_W_SKIPPED_HI][15:0], record[BNG_END_W_SKIPPED_LO]};
+    longint unsigned invalid_seen = {16'd0, record[BNG_END_W_INVALID_HI][15:0], record[BNG_END_W_INVALID_LO]};
+    int core0_last = -1;
+    int core1_first = pairs;
 
-    foreach (cand[j]) begin
-      bit sure = (merged[j] & ~skipped) != 0;
-      if (invalid[j] != 0) begin
-        invalid_model |= merged[j];
-        continue;
-      end
-      if (sure) begin
-        decodes_sure++;
-        early_sure += early[j];
-        if (detected[j] && !seen[j])
-          bng_log::error($sformatf("%s: candidate %0d size %0d was not skipped, and its predicted detection is missing",
-                                   name(), cand[j], size[j]));
-      end else begin
-        decodes_maybe++;
-        early_maybe += early[j];
-      end
+    foreach (seen_job[k]) begin
+      if (seen_core[k] == 0 && first_pair[seen_job[k]] > core0_last) core0_last = first_pair[seen_job[k]];
+      if (seen_core[k] == 1 && last_pair[seen_job[k]] < core1_first) core1_first = last_pair[seen_job[k]];
     end
 
-    for (int c = 0; c < NUM_CAND; c++)
-      if ($countones(cfg.size_mask(c)) == 1 && skipped[c] && invalid_seen[c])
-        bng_log::error($sformatf("%s: candidate %0d of one job is both skipped and invalid", name(), c));
+    for (int a = core0_last + 1; a <= core1_first; a++) begin
+      for (int b = exact ? a : core1_first; b >= a; b--) begin
+        if (split_fits(a, b, skipped, invalid_seen, decodes, early_count, short_flag)) return;
+      end
+    end
+    bng_log::error($sformatf("%s: no split of the job order between core 0 and core 1 gives this end record and these detections:%s",
+                             name(), dump(record)));
+    foreach (seen_job[k])
+      bng_log::note($sformatf("  detection %0d: candidate %0d size %0d (pairs %0d to %0d) from core %0d", k,
+                              cand[seen_job[k]], size[seen_job[k]], first_pair[seen_job[k]],
+                              last_pair[seen_job[k]], seen_core[k]));
+  endfunction
 
-    if ((invalid_seen & ~invalid_model) != 0)
-      bng_log::error($sformatf("%s: invalid mask %012h, the model finds %012h", name(), invalid_seen,
-                               invalid_model));
-    if ((invalid_model & ~(invalid_seen | skipped)) != 0)
-      bng_log::error($sformatf("%s: invalid candidates %012h neither invalid nor skipped", name(),
-                               invalid_model & ~(invalid_seen | skipped)));
-    if (decodes < decodes_sure || decodes > decodes_sure + decodes_maybe)
-      bng_log::error($sformatf("%s: %0d decodes, between %0d and %0d possible", name(), decodes,
-                               decodes_sure, decodes_sure + decodes_maybe));
-    if (early_count < early_sure || early_count > early_sure + early_maybe)
-      bng_log::error($sformatf("%s: %0d early terminations, between %0d and %0d possible", name(),
-                               early_count, early_sure, early_sure + early_maybe));
-    if (detections_seen > decodes)
-      bng_log::error($sformatf("%s: %0d detections from %0d decodes", name(), detections_seen, decodes));
+  local function bit split_fits(int a, int b, longint unsigned skipped, longint unsigned invalid_seen,
+                                int decodes, int early_count, bit short_flag);
+    longint unsigned skip_mask = 0;
+    longint unsigned invalid_mask = 0;
+    int decode_total = 0;
+    int early_total = 0;
+    bit short_fill = 1'b0;
+
+    for (int j = 0; j < jobs; j++) begin
+      bit reached = first_pair[j] < a || last_pair[j] >= b;
+      if ((invalid[j] & (OccOutside | OccShortCode)) != 0) begin
+        invalid_mask |= merged[j];
+      end else if (!reached) begin
+        skip_mask |= merged[j];
+        if (seen[j]) return 1'b0;
+      end else if ((invalid[j] & OccShortFill) != 0) begin
+        invalid_mask |= merged[j];
+        short_fill = 1'b1;
+      end else begin
+        decode_total++;
+        early_total += early[j];
+        if (detected[j] != seen[j]) return 1'b0;
+      end
+    end
+    return skip_mask == skipped && invalid_mask == invalid_seen && decode_total == decodes &&
+        early_total == early_count && short_fill == short_flag;
   endfunction
 
 endclass

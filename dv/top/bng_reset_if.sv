@@ -9,12 +9,17 @@ interface bng_reset_if (
   logic request;
   logic release_q;
   logic rst_n;
+  logic kick;
 
-  // The first request comes after time 0, so rst_n falls with a real edge
-  // whatever the random initial state.
+  // Reset is pulsed high between 1 ps and 2 ps, before the first clock edge.
+  // A release flop that starts low at random would otherwise hold rst_n low
+  // from time zero with no falling edge, and the flops of the block would
+  // keep their random state until the first clock edge.
   initial begin
-    request = 1'b0;
-    #1 request = 1'b1;
+    kick = 1'b0;
+    request = 1'b1;
+    #1 kick = 1'b1;
+    #1 kick = 1'b0;
   end
 
   always_ff @(posedge clk_i or posedge request) begin
@@ -22,6 +27,6 @@ interface bng_reset_if (
     else release_q <= 1'b1;
   end
 
-  assign rst_n = release_q && !request;
+  assign rst_n = kick || (release_q && !request);
 
 endinterface

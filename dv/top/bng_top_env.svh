@@ -14,6 +14,7 @@ class bng_top_env;
   bng_apb_host          apb;
   bng_axi_memory        memory;
   bng_firmware          fw;
+  realtime              period;
 
   function new(virtual bng_reset_if rif, virtual bng_stream_if svif, virtual bng_apb_if pvif,
                virtual bng_axi_if avif, longint unsigned seed);
@@ -35,19 +36,24 @@ class bng_top_env;
       fw.run();
     join_none
     memory.run();
+    @(negedge pvif.clk_i);
+    period = $realtime;
+    @(negedge pvif.clk_i);
+    period = $realtime - period;
   endtask
 
   task automatic cycles(int count);
     repeat (count) @(negedge pvif.clk_i);
   endtask
 
-  // Reset of the block and its interconnect, asserted after a rising edge
-  // so that no handshake is judged across it
-  task automatic reset(int length = 4);
+  // Reset of the block, with its interconnect unless the AXI master has
+  // been halted and is idle, asserted after a rising edge so that no
+  // handshake is judged across it
+  task automatic reset(int length = 4, bit with_interconnect = 1'b1);
     @(posedge pvif.clk_i);
     #1;
     rif.request = 1'b1;
-    memory.reset();
+    if (with_interconnect) memory.reset();
     fw.forget();
     repeat (length) @(posedge pvif.clk_i);
     #1;

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module bng_top_tb #(
-    parameter int unsigned NumCores = 1
+    parameter int unsigned NumCores  = 2,
+    parameter bit          ScanBuild = 1'b0
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -34,7 +35,7 @@ module bng_top_tb #(
   // ==========================================================================
 
   bng_top #(
-      .Build   (BUILD_UE),
+      .Build   (ScanBuild ? BUILD_SCAN : BUILD_UE),
       .NumCores(NumCores)
   ) dut (
       .clk_i          (clk),
@@ -115,8 +116,10 @@ module bng_top_tb #(
   // Test
   // ==========================================================================
 
-  bng_top_env   env;
-  bng_top_tests tests;
+  bng_top_env        env;
+  bng_top_tests      tests;
+  bng_top_scan_tests scan_tests;
+  bng_top_reg_tests  reg_tests;
 
   initial begin
     automatic string  name = plusarg_string("TEST", "single");
@@ -125,6 +128,8 @@ module bng_top_tb #(
 
     env = new(rif, sif, pif, aif, longint'(seed));
     tests = new(env, longint'(seed));
+    scan_tests = new(env, longint'(seed), ScanBuild);
+    reg_tests = new(env, longint'(seed), ScanBuild);
     env.start();
     env.cycles(5);
     rif.request = 1'b0;
@@ -132,7 +137,9 @@ module bng_top_tb #(
     $display("TEST %s seed %0d", name, seed);
 
     fork
-      tests.run(name);
+      if (bng_top_scan_tests::has(name)) scan_tests.run(name);
+      else if (bng_top_reg_tests::has(name)) reg_tests.run(name);
+      else tests.run(name);
       begin
         env.cycles(int'(limit));
         bng_log::error($sformatf("test did not finish in %0d cycles", limit));

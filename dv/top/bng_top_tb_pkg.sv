@@ -16,6 +16,7 @@ package bng_top_tb_pkg;
   import bng_pkg::STORE_LLRS;
   import bng_dpi_pkg::*;
   import bng_occ_pkg::*;
+  import bng_occ_scan_pkg::*;
   import bng_tb_pkg::*;
 
   // Register map, generated from the register header at build time
@@ -35,5 +36,9 @@ package bng_top_tb_pkg;
   `include "bng_firmware.svh"
   `include "bng_top_env.svh"
   `include "bng_top_tests.svh"
+  `include "bng_scan_occasion.svh"
+  `include "bng_scan_firmware.svh"
+  `include "bng_top_scan_tests.svh"
+  `include "bng_top_reg_tests.svh"
 
 endpackage

@@ -143,6 +143,12 @@ class bng_top_tests;
       "latency":         t_latency();
       "latency_al16":    t_latency_al16();
       "latency_late":    t_latency_late();
+      "two_cores":       t_two_cores();
+      "merge_levels":    t_merge_levels();
+      "new_both_busy":   t_new_both_busy();
+      "ring_both":       t_ring_both();
+      "reset_both_halt": t_reset_both(1'b1);
+      "reset_both":      t_reset_both(1'b0);
       default:           $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -770,7 +776,7 @@ class bng_top_tests;
     end
     apb.write(BNG_REG_CTRL, BNG_CTRL_HALT);
     fw.wait_status(BNG_STATUS_HALTED, BNG_STATUS_HALTED, 2000, "HALT");
-    fw.serve = 1'b0;
+    fw.stop_service();
     env.reset();
     env.wait_reset_done();
     fw.serve = 1'b1;
@@ -1098,82 +1104,372 @@ class bng_top_tests;
   endtask
 
   // ==========================================================================
+  // Two cores
+  // ==========================================================================
+
+  task automatic expect_both_cores(bng_expect occ);
+    if (fw.cores != 2)
+      bng_log::error($sformatf("%s: two-core test on a build with %0d cores", occ.name(), fw.cores));
+    else if (occ.core_detections[0] == 0 || occ.core_detections[1] == 0)
+      bng_log::error($sformatf("%s: detections from core 0 and core 1: %0d and %0d", occ.name(),
+                               occ.core_detections[0], occ.core_detections[1]));
+  endtask
+
+  // Codewords at every AL, so each core reports from its own end of the order
+  task automatic t_two_cores();
+    bng_occ_cfg cfg = cfg_base(64);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    int first[10] = '{0, 16, 32, 40, 48, 52, 56, 58, 60, 61};
+    setup();
+    for (int i = 0; i < 10; i++) begin
+      int size_index = i % NUM_SIZES;
+      int al_log2 = 4 - i / 2;
+      if (al_log2 == 0) size_index = 0;
+      cfg.set_cand(i, first[i], al_log2, 1 << size_index);
+      image.place_cand(cfg, i, size_index, RntiUe, 700 + i, 3.0, i % 3 == 0 ? JobNoiseless : 0);
+    end
+    occasion(cfg, image, 0, occ);
+    expect_both_cores(occ);
+    fw.check_counters();
+
+    // Both ends of one AL
+    many_detections(12, cfg, image);
+    occasion(cfg, image, 1, occ);
+    expect_detections(occ, 12);
+    expect_both_cores(occ);
+  endtask
+
+  // Merged groups at every AL, and candidates that share CCEs at two ALs.
+  // Core 1 meets a merged job at its highest candidate and must still report
+  // the lowest one with the whole mask.
+  task automatic t_merge_levels();
+    bng_occ_cfg cfg = cfg_base(64);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    bit merged_on_core1 = 1'b0;
+    setup();
+    cfg.set_cand(0, 0, 4, 'b0001);
+    cfg.set_cand(5, 0, 4, 'b0001);
+    cfg.set_cand(9, 0, 4, 'b0011);
+    image.place_cand(cfg, 0, 0, RntiUe, 711);
+
+    cfg.set_cand(1, 16, 3, 'b0010);
+    cfg.set_cand(12, 16, 3, 'b0010);
+    cfg.set_cand(30, 16, 3, 'b0010);
+    cfg.set_cand(3, 16, 2, 'b0010);
+    cfg.set_cand(33, 20, 2, 'b0010);
+    image.place_cand(cfg, 1, 1, RntiUe, 712);
+
+    cfg.set_cand(2, 24, 2, 'b0100);
+    cfg.set_cand(20, 24, 2, 'b0100);
+    cfg.set_cand(21, 24, 1, 'b0100);
+    image.place_cand(cfg, 2, 2, RntiUe, 713);
+
+    cfg.set_cand(4, 32, 1, 'b0001);
+    cfg.set_cand(40, 32, 1, 'b0001);
+    cfg.set_cand(47, 32, 1, 'b0001);
+    image.place_cand(cfg, 4, 0, RntiUe, 714);
+
+    cfg.set_cand(6, 40, 0, 'b0001);
+    cfg.set_cand(41, 40, 0, 'b0001);
+    cfg.set_cand(7, 41, 0, 'b0001);
+    cfg.set_cand(46, 41, 0, 'b0001);
+    cfg.set_cand(45, 41, 0, 'b0001);
+    image.place_cand(cfg, 6, 0, RntiUe, 715);
+    image.place_cand(cfg, 7, 0, RntiUe, 716);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 6);
+    expect_both_cores(occ);
+    foreach (occ.seen_job[k])
+      if (occ.seen_core[k] == 1 && $countones(occ.merged[occ.seen_job[k]]) > 1) merged_on_core1 = 1'b1;
+    if (!merged_on_core1) bng_log::error("no merged detection came from core 1");
+    fw.check_counters();
+  endtask
+
+  // A new occasion while both cores decode, then a GO that waits for a fill
+  // and a reuse GO that cancels it while both cores decode the new one. The
+  // end records must follow the last detections from either core, in GO
+  // order, and the skipped lists must hold exactly the jobs between the two
+  // cores' walks.
+  task automatic t_new_both_busy();
+    bng_occ_cfg cfg = cfg_base(40);
+    bng_image image = image_noise(cfg);
+    bng_image next = image_noise(cfg);
+    bng_expect first;
+    bng_expect second;
+    bng_expect third;
+    bng_expect fourth;
+    bng_fill request;
+    int unsigned base;
+    setup();
+    for (int i = 0; i < 20; i++) cfg.set_cand(i, 2 * i, 1, 'b0011);
+    for (int i = 0; i < 20; i += 3) image.place_cand(cfg, i, i % 2, RntiUe, 720 + i);
+    for (int i = 1; i < 20; i += 4) next.place_cand(cfg, i, i % 2, RntiUe, 740 + i);
+    next.place_cand(cfg, 19, 1, RntiUe, 760);
+
+    env.fill_wait(1, next, request);
+    fill_go(cfg, image, 0, first);
+    first.exact = 1'b0;
+    wait_decodes(4, occasion_timeout);
+    fw.go(cfg, 1, next, fill_len(next), 1'b0, second);
+    second.exact = 1'b0;
+    while (!first.ended) env.cycles(10);
+    apb.read(BNG_REG_CNT_DECODES, base);
+    wait_decodes(base + 4, occasion_timeout);
+    fw.go(cfg, 1, next, fill_len(next), 1'b0, third);
+    fw.go_only(cfg, 0, image, fill_len(image), 1'b1, fourth);
+    third.cancel();
+    fw.wait_closed(occasion_timeout);
+    expect_skips(first);
+    expect_skips(second);
+    if (first.detections_seen + second.detections_seen == 0)
+      bng_log::error("no detection before either abandonment");
+    expect_detections(fourth, 7);
+    expect_both_cores(fourth);
+  endtask
+
+  // The ring fills with detections from both cores and stays full while
+  // firmware reads nothing: RING_WR and the decode count stand still, so
+  // both cores have stopped, and every record arrives once firmware drains.
+  task automatic t_ring_both();
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_expect occ;
+    int unsigned wr;
+    int unsigned decodes;
+    int unsigned value;
+    setup(3, 2);
+    many_detections(40, cfg, image);
+    fw.serve = 1'b0;
+    fill_go(cfg, image, 0, occ);
+    fw.wait_status(BNG_STATUS_RING_FULL, BNG_STATUS_RING_FULL, occasion_timeout, "ring full");
+    env.cycles(3000);
+    apb.read(BNG_REG_RING_WR, wr);
+    apb.read(BNG_REG_CNT_DECODES, decodes);
+    env.cycles(3000);
+    apb.expect_read(BNG_REG_RING_WR, wr);
+    apb.expect_read(BNG_REG_CNT_DECODES, decodes);
+    fw.status(value);
+    if ((value & BNG_STATUS_RING_FULL) == 0) bng_log::error("RING_FULL dropped while nothing was read");
+    if (decodes >= 40) bng_log::error("every decode ran past a full ring");
+    fw.serve = 1'b1;
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 40);
+    expect_both_cores(occ);
+    fw.check_counters();
+  endtask
+
+  // Reset while both cores decode and records wait. With halt set, HALT and
+  // AXI_IDLE come first and the block is reset alone while the source is in
+  // mid-fill, otherwise the interconnect is reset with it in mid-burst. In
+  // the first cycle after the reset an APB read is started, and a new fill
+  // too unless the old one is still arriving.
+  task automatic t_reset_both(bit halt);
+    bng_occ_cfg cfg;
+    bng_image image;
+    bng_image after;
+    bng_expect occ;
+    bng_fill request;
+    bng_fill old_fill;
+    int accepted_before;
+    int unsigned value;
+    setup(4, 2);
+    many_detections(16, cfg, image);
+    after = image_noise(cfg);
+    for (int i = 0; i < 16; i += 3) after.place_cand(cfg, i, 0, RntiUe, 780 + i);
+    fill_go(cfg, image, 0, occ);
+    wait_decodes(3, occasion_timeout);
+    if (halt) begin
+      old_fill = env.fill(1, image_noise(cfg));
+      old_fill.gap_percent = 60;
+      while (old_fill.beats_accepted < 20) env.cycles(1);
+      apb.write(BNG_REG_CTRL, BNG_CTRL_HALT);
+      fw.wait_status(BNG_STATUS_HALTED, BNG_STATUS_HALTED, 2000, "HALT");
+    end else begin
+      while (!(env.avif.awvalid || env.avif.wvalid)) env.cycles(1);
+      env.cycles(env.rng.range(0, 2));
+    end
+    fw.stop_service();
+    env.reset(4, !halt);
+    accepted_before = halt ? old_fill.beats_accepted : 0;
+
+    if (env.rif.rst_n !== 1'b1) @(posedge env.rif.rst_n);
+    if (!halt) begin
+      request = env.fill(0, after);
+      request.gap_percent = 0;
+      env.memory.aw_ready_percent = 100;
+      env.memory.w_ready_percent = 100;
+    end
+    apb.read(BNG_REG_ID, value);
+    if (value != BNG_ID_VALUE)
+      bng_log::error($sformatf("ID read from the first cycle after reset: %08h", value));
+    env.wait_reset_done();
+    fw.serve = 1'b1;
+
+    if (halt) begin
+      env.wait_fill(old_fill, 40000, "source after reset");
+      env.cycles(20);
+      check_reset_values(1'b1);
+      apb.expect_read(BNG_REG_CNT_DROPPED, old_fill.beats_accepted - accepted_before);
+      env.fill_wait(0, after, request);
+    end else begin
+      env.wait_fill(request, 20000, "fill from the first cycle after reset");
+      apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS | BNG_STATUS_VALID0,
+                      BNG_STATUS_BUSY | BNG_STATUS_PENDING | BNG_STATUS_VALID0 | BNG_STATUS_VALID1 |
+                          BNG_STATUS_OWNED0 | BNG_STATUS_OWNED1 | BNG_STATUS_AXI_IDLE | BNG_STATUS_RING_FULL);
+      apb.expect_read(BNG_REG_OCCASION, 0);
+      apb.expect_read(BNG_REG_RING_WR, 0);
+      apb.expect_read(BNG_REG_CNT_DECODES, 0);
+    end
+    apb.expect_read(BNG_REG_FILL_LEN0, fill_len(after));
+
+    setup();
+    fw.go(cfg, 0, after, fill_len(after), 1'b0, occ);
+    fw.wait_closed(occasion_timeout);
+    expect_detections(occ, 6);
+    expect_both_cores(occ);
+  endtask
+
+  // ==========================================================================
   // Latency
   // ==========================================================================
 
+  // The figure runs from the cycle the GO write completes to the cycle the
+  // write response of the end record is taken, which is the last record.
   task automatic report_latency(string what, bng_expect occ);
-    longint unsigned cycles = fw.irq_cycle - occ.go_cycle;
-    int early = (occ.end_seen[BNG_END_W_COUNTS] & BNG_END_EARLY_MASK) >> BNG_END_EARLY_SHIFT;
-    int decodes = (occ.end_seen[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
+    int unsigned counts = occ.end_seen[BNG_END_W_COUNTS];
+    int decodes = (counts & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
+    int early = (counts & BNG_END_EARLY_MASK) >> BNG_END_EARLY_SHIFT;
+    longint cycles;
     string verdict;
-    if (cycles <= longint'(RequiredLatency)) verdict = "MET";
-    else verdict = "MISS";
-    $display("LATENCY %s: %0d decodes (%0d ended early) on %0d cores, GO to occasion-done interrupt %0d cycles, requirement %0d: %s",
+
+    if (!occ.ended || !env.memory.response_time.exists(occ.end_addr)) begin
+      bng_log::error($sformatf("LATENCY %s: no write response seen for the end record", what));
+      return;
+    end
+    cycles = longint'((env.memory.response_time[occ.end_addr] - occ.go_time) / env.period);
+    verdict = cycles <= longint'(RequiredLatency) ? "MET" : "MISS";
+    $display("LATENCY %s: %0d decodes (%0d ended early) on %0d cores, GO to the last write response %0d cycles, requirement %0d: %s",
              what, decodes, early, fw.cores, cycles, RequiredLatency, verdict);
   endtask
 
-  // 48 distinct N = 512 decodes failing CRC: 24 AL 8 candidates at 128 LLRs
-  // per CCE, each with A = 140 and A = 100
-  task automatic t_latency();
-    bng_occ_cfg cfg = cfg_base(128, 128);
-    bng_image image = image_noise(cfg, 40);
-    bng_expect occ;
-    bng_fill request;
+  task automatic latency_setup();
     fw.identify();
     fw.setup_ring(RingBase, 64, 0, BNG_IRQ_OCC_DONE);
-    cfg.sizes = '{140, 100, 60, 40};
-    for (int i = 0; i < 24; i++) cfg.set_cand(i, 4 * i, 3, 'b0011);
-    env.fill_wait(0, image, request);
-    cfg.write_to(apb);
-    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, occ);
-    if (occ.predicted_decodes() != 48 || occ.predicted_detections() != 0)
-      $fatal(1, "latency occasion is not 48 failing decodes");
-    fw.wait_closed(occasion_timeout);
-    report_latency("48 x N=512", occ);
   endtask
 
-  // Failing decodes that end late: 33 AL 4 codewords at 76 LLRs per CCE
-  // (E = 304, N = 512), alternately A = 140 and A = 100, sent with an RNTI
-  // that differs from the programmed one in its last four bits. The model
-  // flags every path only at the last leaf. Fifteen candidates are also
-  // decoded at the other size to make 48 decodes.
-  task automatic t_latency_late();
-    bng_occ_cfg cfg = cfg_base(132, 76);
-    bng_image image = image_noise(cfg, 40);
+  task automatic latency_run(string what, bng_occ_cfg cfg, bng_image image, int buffer);
     bng_expect occ;
     bng_fill request;
-    fw.identify();
-    fw.setup_ring(RingBase, 64, 0, BNG_IRQ_OCC_DONE);
-    cfg.sizes = '{140, 100, 60, 40};
-    cfg.set_rnti(0, RntiUe ^ 'hF);
-    for (int i = 0; i < 33; i++) begin
-      cfg.set_cand(i, 4 * i, 2, i < 15 ? 'b0011 : 1 << (i % 2));
-      image.place_cand(cfg, i, i % 2, RntiUe, 400 + i);
-    end
-    env.fill_wait(0, image, request);
+    env.fill_wait(buffer, image, request);
     cfg.write_to(apb);
-    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, occ);
+    fw.go_only(cfg, buffer, image, fill_len(image), 1'b0, occ);
     if (occ.predicted_decodes() != 48 || occ.predicted_detections() != 0)
-      $fatal(1, "latency_late occasion is not 48 failing decodes");
+      bng_log::error($sformatf("LATENCY %s: the model predicts %0d decodes and %0d detections, not 48 failing decodes",
+                               what, occ.predicted_decodes(), occ.predicted_detections()));
     fw.wait_closed(occasion_timeout);
-    report_latency("48 x N=512, 33 flagged at the last leaf", occ);
+    report_latency(what, occ);
+  endtask
+
+  // Each codeword is correct except for the CRC bit decided last. The model
+  // must find that the same codewords without the inverted bit are detected
+  // after exactly as many selection rounds as the late ones fail, so no
+  // decode of the occasion can end before its last leaf. Returns 0, and the
+  // figure is not measured, when that does not hold.
+  function bit place_late(string what, bng_occ_cfg cfg, bng_image image, int cands[$], int seed);
+    bng_image clean = new(image.llr.size());
+    bng_expect late_occ;
+    bng_expect clean_occ;
+    int wrong = 0;
+    clean.llr = image.llr;
+    foreach (cands[k]) begin
+      image.place_cand(cfg, cands[k], 0, RntiUe, seed + k, 0.0, JobNoiseless | JobLateCrc);
+      clean.place_cand(cfg, cands[k], 0, RntiUe, seed + k, 0.0, JobNoiseless);
+    end
+    late_occ = new(0, 0, cfg, image, fill_len(image), 0);
+    clean_occ = new(0, 0, cfg, clean, fill_len(clean), 0);
+    late_occ.predict();
+    clean_occ.predict();
+    for (int j = 0; j < late_occ.jobs; j++) begin
+      if (late_occ.invalid[j] != 0) continue;
+      if (late_occ.detected[j] || !clean_occ.detected[j] || late_occ.rounds[j] != clean_occ.rounds[j]) begin
+        if (wrong == 0)
+          bng_log::note($sformatf("late codeword of candidate %0d size %0d: detected %0d after %0d rounds, clean %0d after %0d",
+                                  late_occ.cand[j], late_occ.size[j], late_occ.detected[j],
+                                  late_occ.rounds[j], clean_occ.detected[j], clean_occ.rounds[j]));
+        wrong++;
+      end
+    end
+    if (wrong != 0)
+      bng_log::error($sformatf("LATENCY %s: not measured, %0d of %0d decodes do not fail at their last leaf in the model",
+                               what, wrong, late_occ.predicted_decodes()));
+    return wrong == 0;
+  endfunction
+
+  // 48 N = 512 decodes of noise at A = 140, so most end early: AL 4
+  // candidates at 128 LLRs per CCE (E = 512) two CCEs apart
+  task automatic latency_noise();
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = image_noise(cfg, 40);
+    cfg.sizes = '{140, 100, 60, 40};
+    for (int i = 0; i < 48; i++) cfg.set_cand(i, 2 * i, 2, 'b0001);
+    latency_run("noise, 48 x N=512, A=140", cfg, image, 0);
+  endtask
+
+  // 48 N = 512 decodes that fail only at their last leaf. A CORESET of 128
+  // CCEs holds 32 AL 4 candidates at E = 512, so SIZE0 and SIZE1 both hold A
+  // and 16 candidates are decoded once for each.
+  task automatic latency_late(int a, int buffer);
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = image_noise(cfg, 40);
+    int cands[$];
+    string what;
+    cfg.sizes = '{a, a, 60, 40};
+    for (int i = 0; i < 32; i++) begin
+      cfg.set_cand(i, 4 * i, 2, i < 16 ? 'b0011 : 'b0001);
+      cands.push_back(i);
+    end
+    what = $sformatf("late CRC failure, 48 x N=512, A=%0d", a);
+    if (place_late(what, cfg, image, cands, 400 + a)) latency_run(what, cfg, image, buffer);
+  endtask
+
+  // 32 AL 16 decodes at E = 2,048 and 16 AL 4 decodes at E = 512, all
+  // failing at the last leaf. An AL 4 window at 512 LLRs into an AL 16
+  // candidate holds one whole repetition of its codeword.
+  task automatic latency_al16();
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = image_noise(cfg, 40);
+    int cands[$];
+    string what;
+    cfg.sizes = '{140, 140, 140, 140};
+    for (int i = 0; i < 8; i++) begin
+      cfg.set_cand(i, 16 * i, 4, 'b1111);
+      cfg.set_cand(8 + 2 * i, 16 * i + 4, 2, 'b0001);
+      cfg.set_cand(9 + 2 * i, 16 * i + 8, 2, 'b0001);
+      cands.push_back(i);
+    end
+    what = "AL 16 at E=2048, 32 + 16 AL 4, late CRC failure, A=140";
+    if (place_late(what, cfg, image, cands, 600)) latency_run(what, cfg, image, 1);
+  endtask
+
+  task automatic t_latency();
+    latency_setup();
+    latency_noise();
+    latency_late(140, 1);
+    latency_late(100, 0);
+    latency_al16();
+  endtask
+
+  task automatic t_latency_late();
+    latency_setup();
+    latency_late(140, 1);
+    latency_late(100, 0);
   endtask
 
   task automatic t_latency_al16();
-    bng_occ_cfg cfg = cfg_base(128, 128);
-    bng_image image = image_noise(cfg, 40);
-    bng_expect occ;
-    bng_fill request;
-    fw.identify();
-    fw.setup_ring(RingBase, 64, 0, BNG_IRQ_OCC_DONE);
-    cfg.sizes = '{140, 100, 60, 40};
-    for (int i = 0; i < 8; i++) cfg.set_cand(i, 16 * i, 4, 'b1111);
-    for (int i = 0; i < 16; i++) cfg.set_cand(8 + i, 8 * i, 0, 'b1000);
-    env.fill_wait(0, image, request);
-    cfg.write_to(apb);
-    fw.go_only(cfg, 0, image, fill_len(image), 1'b0, occ);
-    fw.wait_closed(occasion_timeout);
-    report_latency("32 AL16 + 16 AL1 at 128 LLRs per CCE", occ);
+    latency_setup();
+    latency_al16();
   endtask
 
 endclass

@@ -3,24 +3,42 @@
 # ============================================================================
 
 TOP_DIR   := dv/top
-TOP_BUILD := $(BUILD)/dv_top
+TOP_BUILD := $(BUILD)/dv_top$(if $(filter scan,$(VARIANT)),_scan)
 TOP_OBJ   := $(TOP_BUILD)/obj
 TOP_SIM   := $(TOP_OBJ)/Vbng_top_tb
 TOP_REGS  := $(TOP_BUILD)/bng_regs.svh
 
-# Tests run by make test-top, each also by name (make test-top-<name>). The
-# latency tests print MISS against the requirement and pass on their records.
+# Tests run by make test-top, each also by name (make test-top-<name>). A
+# run named <test>@<seed> takes that seed instead of SEED. The latency test
+# prints MISS against the requirement without failing, but fails on a wrong
+# record or on a figure it cannot measure.
 TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated \
              payload_sizes big_e rm_boundary random stale_fill abandon_idle all_invalid \
              abort_first rego_fill new_mid_search go_go_go small_ring ring_full axi_error \
              reset_fill reset_halt reset_decode reset_first short_fill fill_stall \
-             reuse_rr_fill go_full cut_fill overflow no_marker registers latency latency_al16 \
-             latency_late
+             reuse_rr_fill go_full cut_fill overflow no_marker registers two_cores \
+             merge_levels new_both_busy ring_both reset_both reset_both_halt latency
+
+# The random occasion test also runs on these fixed seeds
+TOP_RANDOM_SEEDS := 1 2 3
+TOP_RUNS          = $(TOP_TESTS) $(addprefix random@,$(TOP_RANDOM_SEEDS))
+
+# Register and counter tests run in both builds, and the scan build runs
+# them with its own tests in place of the ue occasion tests
+TOP_REG_TESTS  := reg_header reg_errors counters counter_clear
+TOP_SCAN_TESTS := scan_rnti scan_threshold scan_limit scan_noise scan_new_occasion scan_reset \
+                  scan_reset_first
+ifeq ($(VARIANT),scan)
+TOP_TESTS := $(TOP_SCAN_TESTS) $(TOP_REG_TESTS)
+else
+TOP_TESTS += $(TOP_REG_TESTS)
+endif
 
 TOP_TB_SOURCES := \
   dv/common/bng_dpi_pkg.sv \
   dv/common/bng_tb_pkg.sv \
   $(TOP_DIR)/bng_occ_pkg.sv \
+  $(TOP_DIR)/bng_occ_scan_pkg.sv \
   $(TOP_DIR)/bng_reset_if.sv \
   $(TOP_DIR)/bng_stream_if.sv \
   $(TOP_DIR)/bng_apb_if.sv \
@@ -35,14 +53,18 @@ OCC_C     := $(if $(shell grep -s bng_occ.c model/Makefile),,$(abspath model/bng
 
 TOP_RTL_LIST    ?= $(FILE_LIST)
 TOP_RTL_SOURCES  = $(filter %.sv,$(shell sed 's://.*::' $(TOP_RTL_LIST) 2>/dev/null))
-TOP_CORES       ?= 1
+TOP_CORES       ?= 2
+TOP_SCAN        := $(if $(filter scan,$(VARIANT)),1,0)
+
+# Threads of the Verilator build, 0 for one per core
+TOP_BUILD_JOBS  ?= 0
 
 # Set to stop test-top at its first failure, as the mutant runs do
 TOP_STOP_ON_FAIL ?=
 
-TOP_VERILATOR_FLAGS := --binary -j 0 --timing --assert --timescale 1ps/1ps \
+TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) --timing --assert --timescale 1ps/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --top-module bng_top_tb -GNumCores=$(TOP_CORES) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
+  --top-module bng_top_tb -GNumCores=$(TOP_CORES) -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
   +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
   -CFLAGS -O1 -CFLAGS -I$(abspath model) \
   -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
@@ -67,8 +89,8 @@ $(TOP_REGS): sw/bng_regs.h
 top-model:
 	@$(MAKE) --no-print-directory -C model build/libbng_model.so MAKEOVERRIDES=
 
-$(TOP_SIM): $(TOP_REGS) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_RTL_LIST) $(TOP_RTL_SOURCES) \
-            model/bng_occ.c model/bng_occ.h | top-model
+$(TOP_SIM): $(TOP_REGS) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard $(TOP_RTL_LIST)) $(TOP_RTL_SOURCES) \
+            model/bng_occ.c model/bng_occ.h model/bng_occ_scan.c model/bng_occ_scan.h | top-model variant-check
 	@mkdir -p $(TOP_BUILD)
 	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SOURCES) $(OCC_C) \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
@@ -79,26 +101,27 @@ test-top-build: $(TOP_SIM)
 # Runs
 # ----------------------------------------------------------------------------
 
-# One run: $(call top_run,<test>) leaves the log in TOP_BUILD and fails
+# One run: $(call top_run,<run>) leaves the log in TOP_BUILD and fails
 # unless the simulator exits cleanly with a PASS line
-top_run = $(TOP_SIM) +TEST=$(1) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-  > $(TOP_BUILD)/$(1).log 2>&1 && grep -q "^TEST $(1) PASS" $(TOP_BUILD)/$(1).log
+top_run = run=$(1); test=$${run%@*}; seed=$${run\#$$test}; seed=$${seed\#@}; seed=$${seed:-$(SEED)}; \
+  $(TOP_SIM) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+  > $(TOP_BUILD)/$$run.log 2>&1 && grep -q "^TEST $$test PASS" $(TOP_BUILD)/$$run.log
 
 test-top-%: $(TOP_SIM)
-	@$(call top_run,$*); status=$$?; \
+	@status=0; $(call top_run,$*) || status=$$?; \
 	  grep -E '^(TEST|LATENCY)|ERROR|Assertion|%Error' $(TOP_BUILD)/$*.log | head -20; \
 	  exit $$status
 
 test-top: $(TOP_SIM)
 	@pass=0; fail=0; failed=""; \
-	for test in $(TOP_TESTS); do \
-	  if $(call top_run,$$test); then \
-	    pass=$$((pass + 1)); echo "test-top: $$test PASS"; \
+	for each in $(TOP_RUNS); do \
+	  if $(call top_run,$$each); then \
+	    pass=$$((pass + 1)); echo "test-top: $$each PASS"; \
 	  else \
-	    fail=$$((fail + 1)); failed="$$failed $$test"; echo "test-top: $$test FAIL, see $(TOP_BUILD)/$$test.log"; \
+	    fail=$$((fail + 1)); failed="$$failed $$each"; echo "test-top: $$each FAIL, see $(TOP_BUILD)/$$each.log"; \
 	    if [ -n "$(TOP_STOP_ON_FAIL)" ]; then break; fi; \
 	  fi; \
-	  grep -h '^LATENCY' $(TOP_BUILD)/$$test.log || true; \
+	  grep -h '^LATENCY' $(TOP_BUILD)/$$each.log || true; \
 	done; \
 	echo "test-top: $$pass passed, $$fail failed$${failed:+:}$$failed"; \
 	[ $$fail -eq 0 ]
@@ -108,9 +131,9 @@ test-top: $(TOP_SIM)
 # ----------------------------------------------------------------------------
 
 # Warnings in the RTL belong to the lint target, so only dv/top is judged here
-lint-top: $(TOP_REGS)
+lint-top: $(TOP_REGS) | variant-check
 	@verilator --lint-only -Wall -Wno-fatal --timing --assert --timescale 1ps/1ps \
-	  --top-module bng_top_tb +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
+	  --top-module bng_top_tb -GScanBuild=$(TOP_SCAN) +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
 	  rtl/lint.vlt $(TOP_DIR)/top.vlt -f $(TOP_RTL_LIST) $(TOP_TB_SOURCES) \
 	  > $(TOP_BUILD)/lint.log 2>&1 || { tail -20 $(TOP_BUILD)/lint.log; exit 1; }
 	@! grep -A2 -E '^%(Warning|Error)[^ ]*: *$(TOP_DIR)/' $(TOP_BUILD)/lint.log

@@ -1,0 +1,466 @@
+// ============================================================================
+// bng_top_scan_tests.svh : top-level tests of the scan build
+// ============================================================================
+
+class bng_top_scan_tests;
+
+  localparam int unsigned RingBase = 32'h9000_0000;
+
+  bng_top_env       env;
+  bng_scan_firmware sfw;
+  bng_apb_host      apb;
+  bng_rng           rng;
+  bit               scan_build;
+  int               occasion_timeout;
+
+  function new(bng_top_env env, longint unsigned seed, bit scan_build);
+    this.env = env;
+    this.scan_build = scan_build;
+    apb = env.apb;
+    sfw = new(env.pvif, env.apb, env.memory);
+    rng = new(seed ^ 64'h7363_616E);
+    occasion_timeout = plusarg_int("OCC_TIMEOUT", 400000);
+  endfunction
+
+  static function bit has(string name);
+    case (name)
+      "scan_rnti", "scan_threshold", "scan_limit", "scan_noise": return 1'b1;
+      "scan_new_occasion", "scan_reset", "scan_reset_first":     return 1'b1;
+      default:                                                   return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run(string name);
+    if (!scan_build) begin
+      bng_log::error($sformatf("%s needs the scan build (VARIANT=scan)", name));
+      return;
+    end
+
+    // This firmware serves the interrupts, so the ue scoreboard stays idle
+    env.fw.serve = 1'b0;
+    sfw.serve = 1'b1;
+    fork
+      sfw.run();
+    join_none
+
+    case (name)
+      "scan_rnti":         t_rnti();
+      "scan_threshold":    t_threshold();
+      "scan_limit":        t_limit();
+      "scan_noise":        t_noise();
+      "scan_new_occasion": t_new_occasion();
+      "scan_reset":        t_reset();
+      "scan_reset_first":  t_reset_first();
+      default:             $fatal(1, "unknown scan test %s", name);
+    endcase
+
+    if (sfw.expected.size() != 0)
+      bng_log::error($sformatf("%0d scan occasions still open at the end", sfw.expected.size()));
+    bng_log::note($sformatf("scan: %0d occasions closed, %0d records, %0d detections", sfw.closed.size(),
+                            sfw.records, sfw.detections));
+  endtask
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function bng_scan_cfg cfg_base(int n_cce = 135, int cce_llrs = 108);
+    bng_scan_cfg cfg = new();
+    cfg.cce_llrs = cce_llrs;
+    cfg.n_cce = n_cce;
+    cfg.sizes = '{40, 60, 100, 140};
+    cfg.al_mask = 'h1F;
+    cfg.size_mask = 'b0001;
+    cfg.threshold = 0;
+    cfg.start = bng_scan_cfg::StartAll;
+    return cfg;
+  endfunction
+
+  function bng_image image_noise(bng_scan_cfg cfg, int amplitude = 20);
+    bng_image image = new(cfg.n_cce * cfg.cce_llrs);
+    image.noise(rng, amplitude);
+    return image;
+  endfunction
+
+  function int fill_len(bng_image image);
+    return image.llr.size() > STORE_LLRS ? STORE_LLRS : image.llr.size();
+  endfunction
+
+  // A codeword sent at one position, decoded there at that position's size
+  function bit plant(bng_scan_cfg cfg, bng_image image, int unsigned position, int rnti, int seed,
+                     real snr_db = 0.0, int flags = JobNoiseless);
+    return image.place(bng_scan_cfg::pos_cce(position) * cfg.cce_llrs, cfg.a(position), cfg.e(position),
+                       rnti, seed, snr_db, flags);
+  endfunction
+
+  task automatic setup(int ring_size = 128);
+    sfw.identify(1'b1);
+    sfw.setup_ring(RingBase, ring_size, ring_size / 2);
+  endtask
+
+  task automatic fill_go(bng_scan_cfg cfg, bng_image image, int buffer, output bng_scan_expect occ);
+    bng_fill request;
+    env.fill_wait(buffer, image, request);
+    sfw.go(cfg, buffer, image, fill_len(image), 1'b0, occ);
+  endtask
+
+  task automatic occasion(bng_scan_cfg cfg, bng_image image, int buffer, output bng_scan_expect occ);
+    fill_go(cfg, image, buffer, occ);
+    sfw.wait_closed(occasion_timeout);
+  endtask
+
+  task automatic wait_decodes(int count, int timeout);
+    int unsigned value;
+    longint unsigned limit = env.pvif.cycle + longint'(timeout);
+    forever begin
+      apb.read(BNG_REG_CNT_DECODES, value);
+      if (value >= count) return;
+      if (env.pvif.cycle > limit) begin
+        bng_log::error($sformatf("%0d decodes not reached after %0d cycles", count, timeout));
+        return;
+      end
+      env.cycles(50);
+    end
+  endtask
+
+  // The model must find every noiseless planted codeword, or the occasion
+  // does not test what it was built for
+  function void expect_recovered(bng_scan_expect occ, int unsigned positions[$], int rntis[$]);
+    foreach (positions[k]) begin
+      int j = occ.job_of(positions[k]);
+      if (j < 0 || !occ.detected[j] || occ.rnti[j] != rntis[k])
+        $fatal(1, "%s: the model does not recover RNTI %04h at %s", occ.name(), rntis[k],
+               bng_scan_cfg::pos_name(positions[k]));
+    end
+  endfunction
+
+  task automatic check_scan_reset_values();
+    apb.expect_read(BNG_REG_SCAN_AL_MASK, BNG_RESET_SCAN_AL_MASK);
+    apb.expect_read(BNG_REG_SCAN_SIZE_MASK, BNG_RESET_SCAN_SIZE_MASK);
+    apb.expect_read(BNG_REG_SCAN_THRESHOLD, 0);
+    apb.expect_read(BNG_REG_SCAN_START, bng_scan_cfg::StartAll);
+    apb.expect_read(BNG_REG_OCCASION, 0);
+    apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS);
+    apb.expect_read(BNG_REG_CNT_DECODES, 0);
+    apb.expect_read(BNG_REG_CNT_SKIPPED, 0);
+    apb.expect_read(BNG_REG_CNT_DETECTIONS, 0);
+    apb.expect_read(BNG_REG_RING_WR, 0);
+  endtask
+
+  // ==========================================================================
+  // Recovered RNTIs
+  // ==========================================================================
+
+  // Random CORESETs, sizes and masks, with codewords of random RNTIs at
+  // positions that do not share CCEs
+  task automatic t_rnti();
+    setup();
+    for (int round = 0; round < 3; round++) begin
+      bng_scan_cfg cfg = cfg_base(rng.range(16, 48), 16 + 4 * rng.range(5, 28));
+      bng_image image;
+      bng_scan_expect occ;
+      int unsigned order[$];
+      int unsigned planted[$];
+      int rntis[$];
+      bit used[int];
+      int jobs;
+
+      foreach (cfg.sizes[s]) cfg.sizes[s] = rng.range(A_MIN, A_MAX);
+      cfg.al_mask = rng.range(1, 'h1F);
+      cfg.size_mask = rng.range(1, 'hF);
+      cfg.order(order);
+      image = image_noise(cfg, rng.range(4, 31));
+      jobs = cfg.reach(order, fill_len(image));
+
+      for (int attempt = 0; attempt < 60 && planted.size() < 6 && jobs > 0; attempt++) begin
+        int unsigned position = order[rng.range(0, jobs - 1)];
+        int first = bng_scan_cfg::pos_cce(position);
+        int al = 1 << bng_scan_cfg::pos_al(position);
+        int rnti = rng.range(0, 'hFFFF);
+        bit free = 1'b1;
+        if (cfg.e(position) < cfg.a(position) + BNG_CRC_LEN) continue;
+        for (int c = first; c < first + al; c++) if (used.exists(c)) free = 1'b0;
+        if (!free) continue;
+        if (!plant(cfg, image, position, rnti, rng.range(1, 1 << 20))) continue;
+        for (int c = first; c < first + al; c++) used[c] = 1'b1;
+        planted.push_back(position);
+        rntis.push_back(rnti);
+      end
+      if (planted.size() == 0) $fatal(1, "scan_rnti: no codeword fits round %0d", round);
+
+      occasion(cfg, image, round % 2, occ);
+      expect_recovered(occ, planted, rntis);
+    end
+  endtask
+
+  // ==========================================================================
+  // Threshold
+  // ==========================================================================
+
+  // One codeword whose margin m the model gives, searched again with
+  // SCAN_THRESHOLD at m, m + 1, m - 1, 0 and the largest value
+  task automatic t_threshold();
+    bng_scan_cfg cfg = cfg_base(8);
+    bng_image image;
+    bng_scan_expect occ;
+    bng_fill request;
+    int unsigned target = bng_scan_cfg::pos(2, 0, 0);
+    int thresholds[$];
+    int margin = -1;
+    setup();
+    cfg.al_mask = 'b00100;
+    cfg.sizes = '{60, 40, 100, 140};
+
+    // A codeword with a margin inside the threshold range
+    for (int attempt = 0; attempt < 40 && margin <= 0; attempt++) begin
+      bng_scan_expect probe;
+      image = image_noise(cfg);
+      void'(plant(cfg, image, target, rng.range(0, 'hFFFF), 500 + attempt, rng.uniform(0.0, 3.0), 0));
+      probe = new(0, 0, cfg, image, fill_len(image), 0);
+      probe.predict();
+      if (probe.unflagged[0] && probe.margin[0] > 0 && probe.margin[0] < 32767) margin = probe.margin[0];
+    end
+    if (margin <= 0) $fatal(1, "scan_threshold: no codeword with a margin between 1 and 32,766");
+    bng_log::note($sformatf("scan_threshold: margin %0d at %s", margin, bng_scan_cfg::pos_name(target)));
+
+    thresholds = '{margin, margin + 1, margin - 1, 0, 32767};
+    env.fill_wait(0, image, request);
+    foreach (thresholds[k]) begin
+      cfg.threshold = thresholds[k];
+      sfw.go(cfg, 0, image, fill_len(image), k > 0, occ);
+      sfw.wait_closed(occasion_timeout);
+      if (occ.detected[0] != (thresholds[k] <= margin))
+        $fatal(1, "scan_threshold: the model reports margin %0d at threshold %0d", margin, thresholds[k]);
+    end
+  endtask
+
+  // ==========================================================================
+  // 96-decode limit
+  // ==========================================================================
+
+  // A 135-CCE CORESET at every AL has 259 positions of one size. Reuse GOs
+  // continue from the first position not searched until every position was
+  // searched once, with codewords on both sides of each cut.
+  task automatic t_limit();
+    bng_scan_cfg cfg = cfg_base(135);
+    bng_image image = image_noise(cfg);
+    bng_scan_expect occ;
+    bng_fill request;
+    int unsigned order[$];
+    int unsigned searched[$];
+    int unsigned planted[$];
+    int rntis[$];
+    int reported[int unsigned];
+    int picks[$] = '{0, 95, 96, 191, 192, 258};
+    int occasions = 0;
+    setup();
+
+    cfg.order(order);
+    if (order.size() != 259) $fatal(1, "scan_limit: %0d positions, the test was built for 259", order.size());
+    foreach (picks[k]) begin
+      int rnti = 'h1000 + 'h111 * k;
+      if (!plant(cfg, image, order[picks[k]], rnti, 600 + k)) $fatal(1, "scan_limit: codeword %0d refused", k);
+      planted.push_back(order[picks[k]]);
+      rntis.push_back(rnti);
+    end
+
+    env.fill_wait(0, image, request);
+    do begin
+      int unsigned counts;
+      sfw.go(cfg, 0, image, fill_len(image), occasions > 0, occ);
+      sfw.wait_closed(occasion_timeout);
+      occasions++;
+      for (int j = 0; j < occ.jobs; j++) begin
+        searched.push_back(occ.positions[j]);
+        if (occ.seen[j]) reported[occ.positions[j]] = reported.exists(occ.positions[j]) ?
+            reported[occ.positions[j]] + 1 : 1;
+      end
+      counts = occ.end_seen[BNG_END_W_COUNTS];
+      if ((counts & (BNG_END_SCAN_LIMIT << BNG_END_FLAGS_SHIFT)) == 0) break;
+      cfg.start = occ.end_seen[BNG_END_W_SCAN_NEXT] & BNG_SCAN_POS_MASK;
+    end while (occasions < 5);
+
+    if (occasions != 3 || searched != order)
+      bng_log::error($sformatf("scan_limit: %0d occasions searched %0d positions, expected 3 occasions covering all %0d once",
+                               occasions, searched.size(), order.size()));
+    foreach (planted[k])
+      if (!reported.exists(planted[k]) || reported[planted[k]] != 1)
+        bng_log::error($sformatf("scan_limit: codeword %04h at %s reported %0d times", rntis[k],
+                                 bng_scan_cfg::pos_name(planted[k]),
+                                 reported.exists(planted[k]) ? reported[planted[k]] : 0));
+
+    // A start past the last position searches nothing
+    cfg.start = bng_scan_cfg::pos(0, 135, 0);
+    sfw.go(cfg, 0, image, fill_len(image), 1'b1, occ);
+    sfw.wait_closed(occasion_timeout);
+    if (occ.positions.size() != 0) $fatal(1, "scan_limit: positions after the last one");
+  endtask
+
+  // ==========================================================================
+  // Noise
+  // ==========================================================================
+
+  // A noise decode that leaves an unflagged path almost always has a flagged
+  // path of smaller metric, so its margin is negative and it must not be
+  // reported at threshold 0. A second search at the largest non-negative
+  // margin reports only the decodes at that margin.
+  task automatic t_noise();
+    bng_scan_cfg cfg = cfg_base(135);
+    bng_image image;
+    bng_scan_expect occ;
+    bng_fill request;
+    int margins[$];
+    int negative = 0;
+    setup();
+    cfg.sizes = '{12, 40, 100, 140};
+    cfg.size_mask = 'b0011;
+
+    for (int attempt = 0; attempt < 20 && negative == 0; attempt++) begin
+      bng_scan_expect probe;
+      image = image_noise(cfg, rng.range(2, 31));
+      probe = new(0, 0, cfg, image, fill_len(image), 0);
+      probe.predict();
+      margins.delete();
+      for (int j = 0; j < probe.jobs; j++) if (probe.unflagged[j]) margins.push_back(probe.margin[j]);
+      foreach (margins[k]) negative += margins[k] < 0;
+    end
+    if (negative == 0) $fatal(1, "scan_noise: no noise image leaves an unflagged path of negative margin");
+    margins.sort();
+    bng_log::note($sformatf("scan_noise: %0d unflagged decodes, %0d of negative margin, largest margin %0d",
+                            margins.size(), negative, margins[$]));
+
+    env.fill_wait(1, image, request);
+    sfw.go(cfg, 1, image, fill_len(image), 1'b0, occ);
+    sfw.wait_closed(occasion_timeout);
+    if (occ.predicted_detections() != margins.size() - negative)
+      $fatal(1, "scan_noise: the model reports %0d at threshold 0, %0d expected", occ.predicted_detections(),
+             margins.size() - negative);
+
+    cfg.threshold = margins[$] >= 0 ? margins[$] : 1;
+    sfw.go(cfg, 1, image, fill_len(image), 1'b1, occ);
+    sfw.wait_closed(occasion_timeout);
+  endtask
+
+  // ==========================================================================
+  // New occasion in mid-scan
+  // ==========================================================================
+
+  // A GO on the other buffer abandons the running scan, a GO that waits for
+  // its fill is cancelled by the next GO, and a reuse GO abandons again
+  task automatic t_new_occasion();
+    bng_scan_cfg cfg = cfg_base(135);
+    bng_image first = image_noise(cfg);
+    bng_image second = image_noise(cfg);
+    bng_scan_expect old_occ;
+    bng_scan_expect middle;
+    bng_scan_expect waiting;
+    bng_scan_expect occ;
+    bng_fill request;
+    int unsigned order[$];
+    setup();
+    cfg.order(order);
+    for (int k = 0; k < 6; k++) void'(plant(cfg, first, order[3 * k], 'h2000 + k, 700 + k));
+    void'(plant(cfg, second, order[10], 'h3000, 710));
+    void'(plant(cfg, second, order[40], 'h3001, 711));
+
+    env.fill_wait(1, second, request);
+    fill_go(cfg, first, 0, old_occ);
+    old_occ.exact = 1'b0;
+    wait_decodes(3, occasion_timeout);
+
+    cfg.threshold = 5;
+    sfw.go(cfg, 1, second, fill_len(second), 1'b0, middle);
+    middle.exact = 1'b0;
+    env.cycles(3000);
+
+    cfg.threshold = 0;
+    cfg.start = order[8];
+    sfw.go(cfg, 0, first, fill_len(first), 1'b0, waiting);
+    sfw.go(cfg, 1, second, fill_len(second), 1'b1, occ);
+    waiting.cancel();
+    sfw.wait_closed(occasion_timeout);
+
+    if (old_occ.ended && old_occ.end_seen[BNG_END_W_SCAN_SKIPPED] == 0)
+      bng_log::error("scan_new_occasion: nothing was skipped, so the abandonment was not exercised");
+  endtask
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  // Reset after HALT and AXI_IDLE, then reset together with the memory
+  // while decodes and record writes are in flight
+  task automatic t_reset();
+    bng_scan_cfg cfg = cfg_base(135);
+    bng_image image = image_noise(cfg);
+    bng_scan_expect occ;
+    int unsigned order[$];
+    setup();
+    cfg.order(order);
+    for (int k = 0; k < 8; k++) void'(plant(cfg, image, order[2 * k + 1], 'h4000 + k, 800 + k));
+
+    fill_go(cfg, image, 0, occ);
+    wait_decodes(2, occasion_timeout);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_HALT);
+    sfw.serve = 1'b0;
+    env.cycles(rng.range(0, 200));
+    begin
+      int unsigned value;
+      longint unsigned limit = env.pvif.cycle + 2000;
+      do apb.read(BNG_REG_STATUS, value); while ((value & BNG_STATUS_HALTED) == 0 && env.pvif.cycle < limit);
+      if ((value & BNG_STATUS_HALTED) == 0) bng_log::error($sformatf("HALT: STATUS %08h", value));
+    end
+    env.reset();
+    sfw.forget();
+    env.wait_reset_done();
+    sfw.serve = 1'b1;
+    check_scan_reset_values();
+
+    setup();
+    fill_go(cfg, image, 1, occ);
+    wait_decodes(4, occasion_timeout);
+    env.cycles(rng.range(0, 300));
+    sfw.serve = 1'b0;
+    env.reset();
+    sfw.forget();
+    env.wait_reset_done();
+    sfw.serve = 1'b1;
+    check_scan_reset_values();
+
+    setup();
+    cfg.start = order[20];
+    cfg.size_mask = 'b0011;
+    occasion(cfg, image, 0, occ);
+  endtask
+
+  // An APB access and a stream beat in the first cycle after reset
+  task automatic t_reset_first();
+    bng_scan_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_scan_expect occ;
+    bng_fill request;
+    int unsigned value;
+    int unsigned order[$];
+    cfg.order(order);
+    void'(plant(cfg, image, order[1], 'h5A5A, 901));
+
+    env.reset();
+    sfw.forget();
+    request = env.fill(0, image);
+    request.gap_percent = 0;
+    fork
+      apb.read(BNG_REG_SCAN_AL_MASK, value);
+    join_none
+    env.wait_reset_done();
+    env.wait_fill(request, 20000, "fill from the first cycle after reset");
+    apb.expect_read(BNG_REG_FILL_LEN0, fill_len(image));
+    if (value != BNG_RESET_SCAN_AL_MASK)
+      bng_log::error($sformatf("SCAN_AL_MASK read across the reset: %08h", value));
+
+    setup();
+    sfw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
+    sfw.wait_closed(occasion_timeout);
+    if (!occ.detected[1]) $fatal(1, "scan_reset_first: the model misses the codeword");
+  endtask
+
+endclass
