@@ -48,14 +48,15 @@ that covers the finding and says whether it runs today.
      - high
      - Ownership is a level condition of the scheduler issuing from the buffer
        and rate recovery reading it.
-     - test-top abandon_idle, all_invalid, abort_first, rego_fill
+     - test-top abandon_idle, all_invalid, abort_first, rego_fill, and
+       new_both_busy with both cores decoding
    * - DR4
      - A fast leaf passed codeword bits x to the CRC instead of u = x G, so a
        correct path failed its CRC.
      - high
      - Each leaf gives x to the partial sums and u to the CRC. Multi-bit
        syndrome update, CRC bits checked at the leaf's end.
-     - not yet: fast leaves not built, core test ready for them
+     - test-core dr4 and leaves, bit exact against the model
    * - DR5
      - The syndrome left out the 24 prepended ones, so a noiseless codeword
        failed its CRC.
@@ -66,29 +67,33 @@ that covers the finding and says whether it runs today.
      - The payload was read after the next job had rewritten the decided bits,
        and the frozen mask, labels and K map were single-buffered.
      - medium
-     - Result register latched in one cycle. Frozen mask, labels and K map per
-       channel buffer.
-     - test-core b2b
+     - Result register latched in one cycle. Frozen mask and labels per
+       channel buffer. The K map was later removed: bng_crc walks the constant
+       interleaver pattern, which does not depend on the job.
+     - test-core b2b, payloads of back-to-back jobs of different A and N
    * - DR7
      - With a ring smaller than one occasion's records the end record could
        never be written, so firmware waiting for occasion done deadlocked.
      - high
      - Ring watermark interrupt, ring-full status, cores stall while the ring
        is full.
-     - test-top small_ring, ring_full
+     - test-top small_ring, ring_full, and ring_both with both cores
+       stalled
    * - DR8
      - A reset of the block alone let a source in mid-fill start a new fill at
        beat 900, and the AXI master dropped WVALID in mid-burst.
      - high
      - TUSER first-beat marker, unmarked beats outside a fill dropped, HALT and
        AXI_IDLE, reset only with the interconnect or after HALT.
-     - test-top reset_fill, reset_halt, reset_decode, reset_first
+     - test-top reset_fill, reset_halt, reset_decode, reset_first, and
+       reset_both and reset_both_halt with both cores busy
    * - DR9
      - A cancelled GO's end record overtook the previous occasion's records.
      - medium
      - End records in GO order. A cancelled GO's record waits for the previous
        occasion's end record.
-     - test-top go_go_go, end-record order assertion in bng_sched
+     - test-top go_go_go and new_both_busy, end-record order assertion in
+       bng_sched
    * - DR10
      - The accuracy and false-alarm counts cannot run on the RTL within the CI
        time.
@@ -102,14 +107,15 @@ that covers the finding and says whether it runs today.
      - medium
      - Budget set at 500 cycles a decode. The model counts steps and rounds for
        every K at N = 512.
-     - test-top latency and latency_late, make latency-table
+     - test-top latency (codewords failing at the last leaf, A = 140 and
+       A = 100), make latency-table, make core-cycles
    * - DR12
      - Rate recovery at 8 LLRs a cycle could not feed two cores with AL 16 jobs
        at E = 2048 issued back to back.
      - medium
      - Two-ended dispatch alternates long and short recoveries. The remaining
        limit is documented.
-     - test-top latency_al16
+     - test-top latency (AL 16 occasion at E = 2,048), result reported
 
 2. Second Review
 ================
@@ -155,7 +161,8 @@ and the test that covers it.
        and stalling the GO write would deadlock firmware.
      - medium
      - Up to four cancelled end records are held. A GO that needs a fifth is
-       refused with PSLVERR and STATUS.GO_FULL.
+       refused with PSLVERR and STATUS.GO_FULL. CTRL.ABORT is never refused and
+       can cancel a fifth, which the end queue of eight occasions still holds.
      - test-top go_full
    * - R5
      - A first beat inside an unfinished fill had no defined outcome.
@@ -169,4 +176,97 @@ and the test that covers it.
      - medium
      - SCAN_START in the shadowed scan settings, and the end record reports the
        first position not searched.
-     - not yet: scan build not built, rule in the interface document
+     - test-sched-scan continue, test-top scan_limit (scan build)
+
+3. Review of the Core, Scan and Two-Core Changes
+================================================
+
+The two-cycle selection rounds, the lagging CRC check, the fast leaves, the
+scan build and the second core were reviewed in the same way before they
+were integrated. The cases below were shown by working them through the
+specification. The decode budget, the CRC queue depth, the chained rounds and
+the rate-recovery hand-off were recomputed and found sound.
+
+.. list-table:: Review of the core, scan and two-core changes
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7
+     - A scan occasion stopped by SCAN_LIMIT released its buffer, so a new
+       fill into it was accepted and the continuation GO searched the new
+       soft bits from the first position not searched.
+     - medium
+     - The buffer stays owned after a SCAN_LIMIT end until a reuse GO starts
+       on it or CTRL.DISCARDn releases it.
+     - test-sched-scan hold, assertions HeldOwned and LimitKeepsBuffer in
+       bng_sched
+   * - R8
+     - An APB transfer whose setup phase fell in reset had no defined outcome
+       once the address is decoded in the setup phase, and could hang the bus.
+     - medium
+     - Such a transfer is held with PREADY low and completes at the fourth
+       rising edge after reset release with its normal effect, so no transfer
+       waits longer.
+     - test-top reset_first and reset_both (APB access from the first cycle
+       after reset), assertions DecodedOnBus and ReadyAfterFirstCycle in
+       bng_regs
+   * - R9
+     - The interface document claimed that a counter clear loses no event,
+       while increments in the write's setup cycle are lost.
+     - low
+     - The document states which increments a clear keeps.
+     - test-top counter_clear
+   * - R10
+     - The skipped increment was 8 bits wide, but a cancelled scan GO skips
+       up to 1,036 positions.
+     - low
+     - The increment and the end-record counts are 11 bits.
+     - test-top counters (scan build)
+   * - R11
+     - Two sections gave different rules for SCAN_LIMIT when only invalid
+       positions follow the 96th decode.
+     - low
+     - SCAN_LIMIT is set when any position remains after the 96th decode, and
+       every section says so.
+     - test-top scan_limit
+   * - R12
+     - The delay from a GO write to STATUS and GO_FULL was not given, so two
+       GO writes at the smallest APB spacing could need a fifth cancelled
+       record.
+     - low
+     - An accepted GO or CTRL write shows in STATUS, OCCASION and GO_FULL
+       from the next cycle.
+     - test-top go_full, assertions GoApart and GoFullCurrent in bng_regs
+   * - R13
+     - A chained list request that was not taken could be replaced by an
+       unchained one, changing a valid payload without ready.
+     - low
+     - bng_list always takes a chained request that is valid in the broadcast
+       cycle, and the leaf raises valid for it only when it is on time.
+     - test-list-sort, test-core, handshake assertions in bng_list
+   * - R14
+     - The unit document still described the K map and a flag answer one
+       cycle after each leaf.
+     - low
+     - The documents describe the lagging check and the constant pattern
+       walk.
+     - document only
+   * - R15
+     - The bound on rounds after the leaf that flagged every path, whether a
+       RATE0 leaf broadcasts, and how early_i relates to the CRC's own finding
+       were not stated.
+     - low
+     - The unit document gives the lag bound and both rules.
+     - test-core lag, test-crc-lag
+   * - R16
+     - In the scan build, a GO after the 96th decode but before the end
+       record had no stated effect on ABANDONED.
+     - low
+     - Only SCAN_LIMIT is set.
+     - test-sched-scan hold, assertions LimitOnlyWhenFull and
+       FullNeverAbandoned in bng_sched

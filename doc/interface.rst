@@ -80,11 +80,21 @@ stream slave accepts no beat and the AXI master starts no transfer while reset
 is applied. Because the block has one clock domain, every port is reset
 together.
 
-The register file decodes PADDR and PWDATA in the setup phase and registers
-the result, so the access phase has short paths. A read therefore returns the
-register's value at the rising edge that ends the setup phase, one cycle before
-the transfer completes. A write takes effect at the rising edge that ends the
-access phase.
+The register file decodes PADDR and PWDATA in every cycle and registers the
+result, so the access phase has short paths. A transfer uses the decode of the
+cycle before the rising edge that completes it, which is its setup phase or,
+after reset, its last wait state. A read therefore returns the register's value
+at the rising edge one cycle before the transfer completes, which is the edge
+that ends the setup phase when there is no wait state. A write takes effect at
+the rising edge that completes the transfer.
+
+A transfer that has not completed when reset is applied, or whose setup phase
+ends by the third rising edge after rst_ni rises, completes at the
+fourth rising edge after rst_ni rises, with pready_o low until then. It has the
+effect, read data and PSLVERR that its address and data give in any other
+cycle, and a read returns the register's value at the third rising edge. No
+transfer waits longer, so an access in the first cycle after reset cannot hang
+the bus.
 
 3. Register Map
 ===============
@@ -115,6 +125,14 @@ judged in the access cycle. The RING_RD check uses RING_WR at the end of the
 setup phase, which is safe because RING_WR only advances. A write to RING_BASE
 or RING_SIZE clears RING_WR and RING_RD. Writing IRQ_STATUS.WATERMARK has no
 effect.
+
+An accepted GO or CTRL write shows in STATUS, OCCASION and STATUS.GO_FULL from
+the cycle after its access phase. The next APB transfer is decoded in that
+cycle at the earliest, so it reads the new values, and a GO in it is judged
+against a GO_FULL that counts the first GO. Two GO writes at the smallest APB
+spacing therefore never admit a fifth cancelled end record. An occasion that
+starts after the GO, and the records and releases that follow, show in later
+cycles.
 
 The scan decode uses no RNTI and no candidate descriptor, so in the scan build
 the RNTI and CAND registers do not exist. Firmware that writes them in the scan
@@ -173,7 +191,8 @@ CTRL                0        W1S   ABORT: abandon the running occasion and
                                    cancel a pending GO
 CTRL                1        RW    HALT: start no new AXI burst
 CTRL                2        W1S   DISCARD0: clear the valid flag of buffer 0
-CTRL                3        W1S   DISCARD1: clear the valid flag of buffer 1
+                                   and release its hold (section 5.4)
+CTRL                3        W1S   DISCARD1: as DISCARD0, for buffer 1
 GO                  0        WO    BUFFER
 GO                  1        WO    REUSE: start without a new fill
 STATUS              0        RO    BUSY: an occasion is running or its records
@@ -182,6 +201,7 @@ STATUS              1        RO    PENDING: a GO waits for its buffer
 STATUS              3:2      RO    VALID1, VALID0: a completed fill not yet
                                    consumed
 STATUS              5:4      RO    OWNED1, OWNED0: buffer read by the search
+                                   or held after SCAN_LIMIT
 STATUS              7:6      RO    FILL_DONE1, FILL_DONE0: the last fill ended
                                    with TLAST, cleared at fill start
 STATUS              9:8      RO    FILLING1, FILLING0
@@ -290,13 +310,14 @@ is abandoned, and the pending set becomes the running set.
 
 A GO while another GO is pending cancels the pending one. A cancelled GO ends
 with an end record that has the CANCELLED flag and every candidate skipped.
-CTRL.ABORT abandons the running occasion and cancels a pending GO. Up to
-END_QUEUE_DEPTH (4) cancelled end records can wait behind the running
-occasion, and at most seven occasions can be open (accepted, with the end
-record not yet queued). A GO that would need a fifth cancelled record or an
-eighth open occasion is refused with PSLVERR and changes nothing, and
-STATUS.GO_FULL shows this in advance. A GO in the cycle a pending occasion
-could start cancels it. ABANDONED and ABORTED are set only when jobs remained
+CTRL.ABORT abandons the running occasion and cancels a pending GO. An occasion
+is open from its GO until its end record is queued. A GO is refused with
+PSLVERR and changes nothing when seven occasions are open, or when a GO is
+pending and END_QUEUE_DEPTH (4) cancelled end records already wait behind the
+running occasion, so that the GO would need a fifth. STATUS.GO_FULL shows this
+in advance. CTRL.ABORT is never refused, so a pending GO that it cancels can be
+the fifth cancelled end record. A GO in the cycle a pending occasion could
+start cancels it. ABANDONED and ABORTED are set only when jobs remained
 unissued. A job already offered to rate recovery when its occasion stops is
 still decoded and reported.
 
@@ -339,10 +360,11 @@ its margin is at least SCAN_THRESHOLD (Bingen-SCL Algorithm, section 12).
 
 The search stops after its 96th decode. If positions remain in the order,
 SCAN_LIMIT is set and the next position is the first position not searched,
-which the end record reports. A GO with SCAN_START set to that position
-continues the search where it stopped. When the search reaches the end of the
-order, the field reads 0x1000 and SCAN_LIMIT is clear, so firmware that copies
-the field into SCAN_START after every occasion sweeps the CORESET again. A
+which the end record reports. A GO with REUSE and with SCAN_START set to that
+position continues the search where it stopped, on the same soft bits, which
+the buffer keeps until then (section 5.4). When the search reaches the end of
+the order, the field reads 0x1000 and SCAN_LIMIT is clear, so firmware that
+copies the field into SCAN_START after every occasion sweeps the CORESET again. A
 135-CCE CORESET with every AL and four sizes has 1,036 positions, which take
 11 occasions when every position is valid. The skipped count is the number of
 positions from the first position not searched to the end of the order.
@@ -373,6 +395,12 @@ after it. A cancelled GO reports the first position at or after its
 SCAN_START (0x1000 when there is none), every position from there to the end
 of the order as skipped, and an invalid count of 0.
 
+A scan occasion that has issued its 96th decode issues nothing more. A GO
+whose occasion starts, or a CTRL.ABORT, after that decode was issued and before
+the end record is queued does not change the end record. SCAN_LIMIT is set when
+positions remain, ABANDONED and ABORTED are clear, and the counts and the first
+position not searched are those of an occasion that was not stopped.
+
 5.4 Buffer Ownership
 --------------------
 
@@ -381,6 +409,25 @@ abandoned issuing from it and rate recovery holds no job that reads it,
 whichever occasion the job belongs to. A reuse GO on a buffer that is still
 read by an abandoned occasion's job therefore keeps the buffer owned until that
 job has read its LLRs.
+
+In the scan build a buffer stays owned after an occasion on it ends with
+SCAN_LIMIT, so that the continuation searches the same soft bits. The buffer
+is then held. STATUS.OWNEDn stays set, a first beat for the buffer is stalled,
+and its valid flag stays clear. The hold ends when one of the following occurs:
+
+* an occasion starts on the buffer, which while it is held can only be a GO
+  with REUSE;
+* CTRL.DISCARDn is written for the buffer;
+* a GO without REUSE for the buffer is accepted.
+
+A GO without REUSE waits for a new fill, which the hold would stall, so it
+releases the hold when it is accepted. For the same reason an occasion that
+ends with SCAN_LIMIT while a GO without REUSE for its buffer is pending leaves
+the buffer free. CTRL.ABORT, a cancelled GO and a GO for the other buffer leave
+a hold in place. A release shows in STATUS.OWNEDn from the cycle after the
+write, unless rate recovery still reads the buffer. Firmware that will not
+continue a search must write DISCARDn or a GO without REUSE before the next
+fill into that buffer can complete.
 
 5.5 Ring
 --------
@@ -401,11 +448,12 @@ with its interconnect, or after HALT has been set and AXI_IDLE seen.
 5.6 Reset
 ---------
 
-Reset forgets every occasion, pending GO and cancelled end record, clears both
-valid flags, fill lengths and counters, and sets every register to its reset
-value. The stream slave holds TREADY low, and after reset the first accepted
-beat must carry the marker, otherwise it is dropped. The APB slave completes no
-transfer in reset. The AXI master holds AWVALID and WVALID low.
+Reset forgets every occasion, pending GO and cancelled end record, releases
+both holds, clears both valid flags, fill lengths and counters, and sets every
+register to its reset value. The stream slave holds TREADY low, and after reset
+the first accepted beat must carry the marker, otherwise it is dropped. The APB
+slave completes no transfer in reset. The AXI master holds AWVALID and WVALID
+low.
 
 6. Concurrent Requests
 ======================
@@ -423,6 +471,12 @@ IRQ_STATUS write and a change of the            no effect on the bit, which foll
 WATERMARK level                                 unread count
 read of a register that changes during the      the value at the end of the setup phase is
 transfer                                        returned
+GO or CTRL write and the next APB transfer      the next transfer reads STATUS, OCCASION and
+                                                GO_FULL with the write's effect, and a GO is
+                                                judged against that GO_FULL
+APB transfer not completed when reset is        held with pready_o low, completes at the fourth
+applied, or whose setup phase ends by the       rising edge after rst_ni rises with its usual
+third rising edge after rst_ni rises            effect (section 2)
 two cores complete in the same cycle            core 0's result is queued first
 GO and TLAST for the same buffer, same cycle    the fill completes, and the pending occasion
                                                 starts on it in a later cycle
@@ -443,7 +497,13 @@ a first beat in the cycle a buffer is released  the beat is accepted at the earl
                                                 cycle after the release
 ABORT and GO in consecutive writes              the abort applies to the occasions that exist
                                                 before the GO, and the GO becomes pending
-DISCARD of a buffer that is filling or owned    ignored
+DISCARD of a buffer that is filling or owned    ignored, except that a hold is released
+GO without REUSE for a held buffer              the hold is released, and the GO waits for a
+                                                new fill
+scan occasion ends with SCAN_LIMIT while a GO   the buffer is not held, and the GO waits for a
+without REUSE for its buffer is pending         new fill
+GO start or ABORT after the 96th decode of a    the end record is unchanged, SCAN_LIMIT when
+scan occasion                                   positions remain, never ABANDONED or ABORTED
 ==============================================  ===============================================
 
 7. Records
@@ -551,6 +611,8 @@ fill longer than 16,384 LLRs                    excess dropped, IRQ_STATUS.OVERF
 beat without first marker outside a fill        dropped, CNT_DROPPED, IRQ_STATUS.DROPPED
 first beat inside an unfinished fill            old fill discarded, CNT_ABANDONED, new fill
 first beat for an owned or valid buffer         stream stalled until released or discarded
+scan occasion ends with SCAN_LIMIT              buffer held until a GO with REUSE starts on it,
+                                                DISCARDn, or a GO without REUSE for it
 GO before its buffer is filled                  occasion waits, a running occasion continues
 GO during an occasion                           old occasion abandoned once the new one starts,
                                                 its end record, then the new occasion

@@ -48,26 +48,38 @@ go_buffer_i         regs>sch   GO.BUFFER of that write
 go_reuse_i          regs>sch   GO.REUSE of that write
 live_cfg_i          regs>sch   occ_config_t, the live registers
 abort_i             regs>sch   CTRL.ABORT written with 1 (one cycle)
-discard_i[1:0]      regs>sch   CTRL.DISCARDn written with 1 (one cycle)
+discard_i[1:0]      regs>sch   CTRL.DISCARDn written with 1 (one cycle),
+                               also releases a held buffer
 go_full_o           sch>regs   a GO now would be refused (registered level)
 occasion_o          sch>regs   number of the last accepted GO
 busy_o, pending_o   sch>regs   STATUS.BUSY and STATUS.PENDING
-owned_o[1:0]        sch>regs   STATUS.OWNEDn (same signal as to ingress)
-skipped_inc_o       sch>regs   jobs skipped (8 bits), added when an end
+owned_o[1:0]        sch>regs   STATUS.OWNEDn (same signal as to ingress),
+                               including a buffer held after SCAN_LIMIT
+skipped_inc_o       sch>regs   jobs skipped (11 bits), added when an end
                                record is accepted by the DMA
 ==================  =========  ==============================================
 
 The register file raises PSLVERR on a GO write while go_full_o is high and does
-not pulse go_i. go_full_o is high when a GO would have to cancel a pending
-occasion while END_QUEUE_DEPTH cancelled end records already wait.
+not pulse go_i. go_full_o is high when seven occasions are open (accepted, with
+the end record not yet queued), or when a GO is pending and END_QUEUE_DEPTH
+cancelled end records already wait, so that a GO would need a fifth. It is
+registered from the next state, like occasion_o, pending_o, busy_o and owned_o,
+so each of them shows a go_i, abort_i or discard_i from the following cycle.
+APB places the next access phase two cycles after go_i at the earliest, so the
+next GO is judged with the first one counted.
+
+In the scan build owned_o also covers a buffer held after its occasion ended
+with SCAN_LIMIT. The hold ends when an occasion starts on the buffer, on
+discard_i for it, or while a GO without reuse for it is pending (Bingen-SCL
+Interface, section 5.4).
 
 3. Ingress and Scheduler
 ========================
 
 Ingress owns the valid flag and the accepted length of each buffer. The
 scheduler owns buffer ownership. A buffer is owned while an occasion is issuing
-jobs from it or rate recovery holds a job that reads it, whichever occasion the
-job belongs to.
+jobs from it, while rate recovery holds a job that reads it, whichever occasion
+the job belongs to, or while it is held after SCAN_LIMIT (section 2).
 
 =====================  =========  ============================================
 Signal                 Dir        Meaning
@@ -115,17 +127,17 @@ A read of a buffer that ingress is filling is an assertion failure in ingress.
 The scheduler issues one job_t at a time on a valid/ready pair. Rate recovery
 reports which buffers its accepted jobs still read.
 
-================  =========  ============================================
-Signal            Dir        Meaning
-================  =========  ============================================
-job_valid_o       sch>rr     job offered
-job_o             sch>rr     job_t, with core and buffer chosen
-job_ready_i       rr>sch     job accepted
-rr_reading_i[1:0] rr>sch     rate recovery holds a job that reads the
-                             buffer, from the cycle after acceptance until
-                             its last store read has returned
-rr_idle_i         rr>sch     no job accepted and unfinished
-================  =========  ============================================
+=================  =========  ============================================
+Signal             Dir        Meaning
+=================  =========  ============================================
+job_valid_o        sch>rr     job offered
+job_o              sch>rr     job_t, with core and buffer chosen
+job_ready_i        rr>sch     job accepted
+rr_reading_i[1:0]  rr>sch     rate recovery holds a job that reads the
+                              buffer, from the cycle after acceptance until
+                              its last store read has returned
+rr_idle_i          rr>sch     no job accepted and unfinished
+=================  =========  ============================================
 
 Rate recovery holds one job in code set-up besides the job it reads from the
 CCE store. A job offered while set-up is occupied is accepted in the cycle the

@@ -680,6 +680,11 @@ module bng_regs
   `BNG_ASSERT(ApbStableInAccess, (psel_i && penable_i) |-> ($stable(paddr_i) && $stable(pwrite_i)
                                  && $stable(pwdata_i)))
   `BNG_ASSERT(DecodeOfThisTransfer, access |-> sel_q == sel)
+
+  // A transfer held over reset is decoded in its last wait cycle, which is
+  // out of reset, and completes in the next one. No transfer waits longer.
+  `BNG_ASSERT(DecodedOnBus, access |-> $past(psel_i))
+  `BNG_ASSERT(ReadyAfterFirstCycle, $past(rst_ni) |-> pready_o)
   `BNG_ASSERT(ErrorOnlyInAccess, pslverr_o |-> (psel_i && penable_i && pready_o))
   `BNG_ASSERT(GoOnlyWhenRoom, go_o |-> !go_full_i)
   `BNG_ASSERT(RingResetOnlyWhenIdle, ring_reset_o |-> ring_idle)

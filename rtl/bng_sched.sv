@@ -66,6 +66,7 @@ module bng_sched
   localparam int unsigned NumWrite = 3;
   localparam int unsigned CountLeaves = 2 ** $clog2(NUM_CAND);
   localparam int unsigned SlotW = $clog2(EndSlots);
+  localparam int unsigned IssuedW = $clog2(SCAN_JOBS + 1);
 
   // First position of the scan order: AL 16, CCE 0, size 0
   localparam scan_pos_t ScanFirst = '{al_log2: AL_LOG2_W'(NUM_AL - 1), cce: '0, size_idx: '0};
@@ -341,6 +342,10 @@ module bng_sched
     logic                     pend_counted_q;
     logic      [SkippedW-1:0] scan_skipped;
     logic      [SkippedW-1:0] scan_invalid;
+    logic                     scan_remaining;
+    logic                     scan_limit;
+    logic      [ IssuedW-1:0] issued_q;
+    logic                     issued_all;
 
     // First position at or after SCAN_START, found at the GO write
     always_comb begin
@@ -464,13 +469,31 @@ module bng_sched
         .job_o           (job_o),
         .job_ready_i     (job_ready_i),
         .offer_o         (enum_offer),
-        .remaining_o     (enum_remaining),
+        .remaining_o     (scan_remaining),
         .skipped_o       (scan_skipped),
         .invalid_o       (scan_invalid),
         .next_o          (enum_next),
-        .limit_o         (enum_limit),
+        .limit_o         (scan_limit),
         .short_fill_o    (enum_short_fill)
     );
+
+    // Decodes issued by the running occasion
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issued_q <= '0;
+      end else if (start) begin
+        issued_q <= '0;
+      end else if (enum_offer) begin
+        issued_q <= issued_q + IssuedW'(1);
+      end
+    end
+
+    // The enumerator raises its limit a cycle after the 96th offer. The
+    // occasion has nothing left to issue from the offer on, so it ends there
+    // with SCAN_LIMIT, and a stop in that cycle cannot mark it abandoned.
+    assign issued_all          = issued_q == IssuedW'(SCAN_JOBS);
+    assign enum_remaining      = scan_remaining && !issued_all;
+    assign enum_limit          = scan_limit || (scan_remaining && issued_all);
 
     // Scan end records carry counts where the ue build has masks
     assign enum_skipped        = NUM_CAND'(scan_skipped);
@@ -502,6 +525,11 @@ module bng_sched
     end
 
     `BNG_ASSERT(CancelAfterCount, cancel |-> pend_counted_q)
+    `BNG_ASSERT(IssuedInRange, issued_q <= IssuedW'(SCAN_JOBS))
+    `BNG_ASSERT(LimitOnlyWhenFull, (run_end && enum_limit) |-> issued_all)
+    `BNG_ASSERT(
+        FullNeverAbandoned,
+        (run_end && issued_all) |-> (!run_status[END_ABANDONED] && !run_status[END_ABORTED]))
     `BNG_ASSERT(ScanStartInRange, go_i |-> int'(live_cfg_i.scan_start.al_log2) < NUM_AL)
   end
 
@@ -594,15 +622,37 @@ module bng_sched
   logic                 run_valid_next;
   logic                 run_buffer_next;
   logic                 pend_valid_next;
+  logic                 pend_buffer_next;
+  logic                 pend_reuse_next;
   logic [EndCountW-1:0] open_next;
   logic [EndCountW-1:0] cancelled_next;
   logic [ NUM_BUFS-1:0] owned_next;
+  logic                 limit_end;
+  logic [ NUM_BUFS-1:0] go_release;
+  logic [ NUM_BUFS-1:0] held_next;
+  logic [ NUM_BUFS-1:0] held_q;
 
-  assign run_valid_next  = start || (run_valid_q && !run_end);
-  assign run_buffer_next = start ? pend_buffer_q : run_buffer_q;
-  assign pend_valid_next = go_i || (pend_valid_q && !abort_i && !start);
-  assign open_next       = open_q + EndCountW'(go_i) - EndCountW'(emit);
-  assign cancelled_next  = cancelled_q + EndCountW'(cancel) - EndCountW'(emit_cancelled);
+  assign run_valid_next   = start || (run_valid_q && !run_end);
+  assign run_buffer_next  = start ? pend_buffer_q : run_buffer_q;
+  assign pend_valid_next  = go_i || (pend_valid_q && !abort_i && !start);
+  assign pend_buffer_next = go_i ? go_buffer_i : pend_buffer_q;
+  assign pend_reuse_next  = go_i ? go_reuse_i : pend_reuse_q;
+  assign open_next        = open_q + EndCountW'(go_i) - EndCountW'(emit);
+  assign cancelled_next   = cancelled_q + EndCountW'(cancel) - EndCountW'(emit_cancelled);
+  assign limit_end        = run_end && enum_limit;
+
+  // A scan occasion stopped by SCAN_LIMIT holds its buffer for the reuse GO
+  // that continues it, so no fill can replace the soft bits in between. A GO
+  // without reuse for the buffer releases it, also when it is accepted before
+  // the occasion ends, because that GO waits for a fill the hold would stall.
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
+      go_release[buffer] = pend_valid_next && !pend_reuse_next && pend_buffer_next == buffer[0];
+      held_next[buffer]  = (held_q[buffer] || (limit_end && run_buffer_q == buffer[0])) &&
+                           !(start && pend_buffer_q == buffer[0]) &&
+                           !discard_i[buffer] && !go_release[buffer];
+    end
+  end
 
   // Ownership uses the next running set, so a buffer is owned from the cycle
   // after its start, and the offered job until the cycle after acceptance,
@@ -611,7 +661,7 @@ module bng_sched
     for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
       owned_next[buffer] = (run_valid_next && run_buffer_next == buffer[0]) ||
                            (job_valid_o && job_o.buffer == buffer[0]) ||
-                           rr_reading_i[buffer];
+                           rr_reading_i[buffer] || held_next[buffer];
     end
   end
 
@@ -625,11 +675,13 @@ module bng_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_q        <= '0;
       owned_o       <= '0;
       go_full_o     <= 1'b0;
       busy_o        <= 1'b0;
       skipped_inc_o <= '0;
     end else begin
+      held_q <= held_next;
       owned_o <= owned_next;
       go_full_o     <= (pend_valid_next && cancelled_next >= EndCountW'(END_QUEUE_DEPTH)) ||
                        open_next >= EndCountW'(EndSlots - 1);
@@ -649,6 +701,21 @@ module bng_sched
   `BNG_ASSERT_KNOWN(AbortKnown, abort_i)
   `BNG_ASSERT_KNOWN(StatusKnown, {go_full_o, busy_o, pending_o, owned_o, valid_clear_o})
   `BNG_ASSERT(GoNotWhenFull, go_i |-> !go_full_o)
+
+  // GO_FULL is registered from the next state, so it always describes the
+  // current one. APB keeps two GO writes at least two cycles apart, so the
+  // second is judged against the first.
+  `BNG_ASSERT(GoApart, go_i |=> !go_i)
+
+`ifdef BNG_ASSERT_ON
+  logic go_full_now;
+
+  assign go_full_now = (pend_valid_q && cancelled_q >= EndCountW'(END_QUEUE_DEPTH)) ||
+                       open_q >= EndCountW'(EndSlots - 1);
+
+  `BNG_ASSERT(GoFullCurrent, go_full_o == go_full_now)
+`endif
+
   `BNG_ASSERT(GoAbortApart, !(go_i && abort_i))
   `BNG_ASSERT(OpenInRange, open_q < EndCountW'(EndSlots))
   `BNG_ASSERT(OwnedNotFilling, (owned_o & filling_i) == '0)
@@ -666,6 +733,18 @@ module bng_sched
   `BNG_ASSERT(AcceptThenReading, (job_valid_o && job_ready_i) |=> rr_reading_i[$past(job_o.buffer)])
   `BNG_ASSERT(AcceptKeepsOwned, (job_valid_o && job_ready_i) |=> owned_o[$past(job_o.buffer)])
   `BNG_ASSERT(RunOwnsBuffer, run_valid_q |-> owned_o[run_buffer_q])
+
+  // Buffer held after SCAN_LIMIT
+  `BNG_ASSERT(HeldOwned, (held_q & ~owned_o) == '0)
+  `BNG_ASSERT(HeldNotRunning, run_valid_q |-> !held_q[run_buffer_q])
+
+`ifdef BNG_ASSERT_ON
+  logic limit_hold;
+
+  assign limit_hold = limit_end && !discard_i[run_buffer_q] && !go_release[run_buffer_q];
+
+  `BNG_ASSERT(LimitKeepsBuffer, limit_hold |=> owned_o[$past(run_buffer_q)])
+`endif
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_report_checks
     if (core < NumCores) begin : gen_present

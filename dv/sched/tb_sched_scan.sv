@@ -255,6 +255,14 @@ module tb_sched_scan;
     end
   end
 
+  // Offers counted from the last clear, so that a test can act in the cycle
+  // of an occasion's 96th offer. The test clears it after writing the GO.
+  int offers;
+
+  always @(posedge clk) begin
+    if (rst_ni && u_sched.enum_offer) offers++;
+  end
+
   // ==========================================================================
   // Reference enumeration
   // ==========================================================================
@@ -380,8 +388,11 @@ module tb_sched_scan;
     repeat (count) @(posedge clk);
   endtask
 
+  // The stream stalls a first beat for an owned buffer, so a test that fills
+  // one has lost track of ownership
   task automatic fill(int buffer, int length);
     @(negedge clk);
+    if (owned[buffer]) fail($sformatf("fill into owned buffer %0d", buffer));
     fill_len[buffer] = STORE_LLR_IDX_W'(length);
     fill_set[buffer] = 1'b1;
     @(negedge clk);
@@ -403,6 +414,13 @@ module tb_sched_scan;
     abort = 1'b1;
     @(negedge clk);
     abort = 1'b0;
+  endtask
+
+  task automatic write_discard(int buffer);
+    @(negedge clk);
+    discard[buffer] = 1'b1;
+    @(negedge clk);
+    discard = '0;
   endtask
 
   function automatic int find_record(int occ);
@@ -519,6 +537,12 @@ module tb_sched_scan;
     return value;
   endfunction
 
+  // A buffer left held by SCAN_LIMIT is discarded before a new fill
+  task automatic release_held(int buffer);
+    @(negedge clk);
+    if (owned[buffer]) write_discard(buffer);
+  endtask
+
   // Runs one occasion to its end and checks it against the reference
   task automatic run_occasion(string name, occ_config_t cfg, int buffer, bit reuse, int fill_length,
                               ref outcome_t out);
@@ -526,7 +550,10 @@ module tb_sched_scan;
     int index;
     live_cfg = cfg;
     issued.delete();
-    if (!reuse) fill(buffer, fill_length);
+    if (!reuse) begin
+      release_held(buffer);
+      fill(buffer, fill_length);
+    end
     write_go(buffer, reuse);
     occ = int'(occasion);
     wait_record(occ, index);
@@ -569,6 +596,7 @@ module tb_sched_scan;
     cfg.scan_start = '{al_log2: AL_LOG2_W'(NUM_AL - 1), cce: '0, size_idx: '0};
     positions(cfg, list);
 
+    release_held(0);
     fill(0, CCE_MAX * CCE_LLRS_RESET);
     do begin
       int index;
@@ -701,6 +729,7 @@ module tb_sched_scan;
       cfg.scan_size_mask[0] = 1'b1;
       live_cfg = cfg;
       issued.delete();
+      release_held(0);
       fill(0, fill_length);
       write_go(0, 1'b0);
       occ = int'(occasion);
@@ -738,6 +767,162 @@ module tb_sched_scan;
     end
   endtask
 
+  // A 135-CCE CORESET with four sizes whose first 96 positions are all valid
+  function automatic occ_config_t limit_config();
+    occ_config_t cfg = '0;
+    cfg.cce_llrs = CCE_LLRS_W'(CCE_LLRS_RESET);
+    cfg.n_cce = CCE_W'(CCE_MAX);
+    cfg.sizes = {A_W'(140), A_W'(100), A_W'(57), A_W'(12)};
+    cfg.scan_al_mask = '1;
+    cfg.scan_size_mask = '1;
+    cfg.scan_start = '{al_log2: AL_LOG2_W'(NUM_AL - 1), cce: '0, size_idx: '0};
+    return cfg;
+  endfunction
+
+  // Waits until no job is offered or in rate recovery, then compares the
+  // ownership of both buffers
+  task automatic check_owned(string name, logic [NUM_BUFS-1:0] expected);
+    int waited = 0;
+    while ((job_valid || !rr_idle) && waited < MaxWait) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles(2);
+    if (owned != expected) begin
+      fail($sformatf("%s: buffers owned %b, expected %b", name, owned, expected));
+    end
+  endtask
+
+  // End record of an occasion that ran, or ended with SCAN_LIMIT, against
+  // the reference search
+  task automatic check_search(string name, int occ, occ_config_t cfg, int fill_length, bit reused,
+                              output outcome_t out);
+    int index;
+    wait_record(occ, index);
+    cycles(2);
+    expect_search(cfg, fill_length, out);
+    if (index >= 0) begin
+      check_end(name, records[index], occ, flags(0, 0, 0, out.short_fill, out.limit, reused),
+                out.jobs.size(), out.skipped, out.invalid, index_pos(cfg, out.next_index));
+    end
+  endtask
+
+  // A buffer searched up to SCAN_LIMIT stays owned until a reuse GO
+  // continues it, a DISCARD releases it or a GO without reuse names it
+  task automatic test_hold();
+    occ_config_t cfg = limit_config();
+    occ_config_t rest = limit_config();
+    outcome_t    out;
+    int          full = CCE_MAX * CCE_LLRS_RESET;
+    int          occ;
+    int          index;
+    int          waited;
+
+    write_discard(0);
+    write_discard(1);
+    check_owned("hold, start", '0);
+
+    // Held, then released by DISCARD
+    run_occasion("hold, first", cfg, 0, 1'b0, full, out);
+    if (!out.limit) fail("hold: the first occasion did not reach SCAN_LIMIT");
+    check_owned("hold after SCAN_LIMIT", 2'b01);
+    write_abort();
+    check_owned("hold after ABORT", 2'b01);
+    write_discard(0);
+    check_owned("hold after DISCARD", '0);
+
+    // Held, then continued by a reuse GO, which searches the same fill
+    run_occasion("hold, again", cfg, 0, 1'b0, full, out);
+    check_owned("hold before reuse", 2'b01);
+    index = find_record(int'(occasion));
+    if (index >= 0) rest.scan_start = records[index].scan_next;
+    run_occasion("hold, continued", rest, 0, 1'b1, full, out);
+    check_owned("hold after the continuation", {1'b0, out.limit});
+
+    // Held, then released by a GO without reuse, which waits for a new fill
+    run_occasion("hold, third", cfg, 0, 1'b0, full, out);
+    live_cfg = cfg;
+    issued.delete();
+    write_go(0, 1'b0);
+    occ = int'(occasion);
+    check_owned("hold after a GO without reuse", '0);
+    if (!pending) fail("hold: a GO without reuse did not wait for its fill");
+    fill(0, full);
+    check_search("hold, refilled", occ, cfg, full, 1'b0, out);
+    check_jobs("hold, refilled", occ, cfg, 0, out.jobs, issued);
+    write_discard(0);
+
+    // A GO without reuse accepted while the occasion on its buffer runs to
+    // SCAN_LIMIT leaves the buffer free for the fill it waits for
+    live_cfg = cfg;
+    issued.delete();
+    fill(0, full);
+    write_go(0, 1'b0);
+    occ = int'(occasion);
+    waited = 0;
+    while (issued.size() < 8 && waited < MaxWait) begin
+      @(posedge clk);
+      waited++;
+    end
+    write_go(0, 1'b0);
+    check_search("hold, GO during the search", occ, cfg, full, 1'b0, out);
+    check_jobs("hold, GO during the search", occ, cfg, 0, out.jobs, issued);
+    check_owned("hold, GO during the search", '0);
+    issued.delete();
+    fill(0, full);
+    check_search("hold, after the GO during the search", occ + 1, cfg, full, 1'b0, out);
+    write_discard(0);
+
+    // ABORT in the cycle after the 96th offer ends the occasion with
+    // SCAN_LIMIT alone, and the buffer is held
+    live_cfg = cfg;
+    issued.delete();
+    fill(0, full);
+    write_go(0, 1'b0);
+    occ = int'(occasion);
+    waited = 0;
+    @(negedge clk);
+    while (!(job_valid && int'(job.occasion) == occ && int'(job.cand) == SCAN_JOBS - 1) &&
+           waited < MaxWait) begin
+      @(negedge clk);
+      waited++;
+    end
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    check_search("hold, ABORT after the 96th decode", occ, cfg, full, 1'b0, out);
+    check_owned("hold, ABORT after the 96th decode", 2'b01);
+    write_discard(0);
+
+    // A pending GO that starts in the cycle after the 96th offer does the same
+    live_cfg = cfg;
+    issued.delete();
+    fill(0, full);
+    write_go(0, 1'b0);
+    offers = 0;
+    occ = int'(occasion);
+    while (pending) @(negedge clk);
+    live_cfg = rest;
+    fill_len[1] = STORE_LLR_IDX_W'(full);
+    write_go(1, 1'b0);
+    waited = 0;
+    @(negedge clk);
+    while (!(u_sched.enum_offer && offers == SCAN_JOBS - 1) && waited < MaxWait) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (owned[1] || buffer_valid[1]) fail("hold: buffer 1 is not free before its fill");
+    fill_set[1] = 1'b1;
+    @(negedge clk);
+    fill_set = '0;
+    check_search("hold, start after the 96th decode", occ, cfg, full, 1'b0, out);
+    check_search("hold, started after the 96th decode", occ + 1, rest, full, 1'b0, out);
+    check_owned("hold, start after the 96th decode", {out.limit, 1'b1});
+    write_discard(0);
+    write_discard(1);
+    check_owned("hold, end", '0);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -764,6 +949,7 @@ module tb_sched_scan;
     if (name == "all" || name == "continue") test_continue();
     if (name == "all" || name == "cancel") test_cancel(10);
     if (name == "all" || name == "stop") test_stop(30);
+    if (name == "all" || name == "hold") test_hold();
 
     stall_percent = 0;
     cycles(20);
