@@ -114,6 +114,14 @@ include dv/ratrec/ratrec.mk
 include dv/sched/sched.mk
 include dv/top/top.mk
 include dv/mutants/mutants.mk
+include syn/synth.mk
 
 TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-sched-scan test-top
+
+# The scan build's top-level tests. The model and unit tests, test-crc-scan
+# and test-sched-scan included, do not depend on VARIANT and run with the ue
+# build, so the two builds can be tested side by side.
+ifeq ($(VARIANT),scan)
+TESTS := test-top
+endif
 

@@ -91,9 +91,11 @@ module bng_ingress
   assign beat_overflow = (start || continue_fill) && (target_len == StoreFull) && (beat_llrs != '0);
   assign beat_write = (start || continue_fill) && (target_len != StoreFull);
 
-  always_comb begin
-    fill_start_o = '0;
-    fill_start_o[beat_buffer] = start;
+  // The scheduler's occasion start waits on fill_start_o, so each bit is its
+  // own short cone from the beat and flops, apart from the loaded accept net
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_fill_start
+    assign fill_start_o[b] = s_axis_tvalid_i && beat_first && (beat_buffer == 1'(b))
+                          && out_of_reset_q && !owned_i[b] && !valid_q[b];
   end
 
   // ==========================================================================
@@ -281,9 +283,7 @@ module bng_ingress
   // Assertions
   // ==========================================================================
 
-  // From the second edge in reset, because a simulation that starts in reset has
-  // no reset edge for the first one
-  `BNG_ASSERT_CLK(NoReadyInReset, (!rst_ni && $past(!rst_ni)) |-> !s_axis_tready_o, clk_i, 1'b1)
+  `BNG_ASSERT_IN_RESET(NoReadyInReset, !s_axis_tready_o)
   `BNG_ASSERT_KNOWN(TreadyKnown, s_axis_tready_o)
   `BNG_ASSERT_KNOWN(TvalidKnown, s_axis_tvalid_i)
   `BNG_ASSERT(BeatKnown, s_axis_tvalid_i |-> !$isunknown({s_axis_tuser_i, s_axis_tlast_i,
@@ -293,6 +293,7 @@ module bng_ingress
   `BNG_ASSERT(FillNotIntoOwned, (start || continue_fill) |-> !owned_i[target_buffer])
   `BNG_ASSERT(ReadNotFilling, store_rd_i |-> !filling_o[store_rd_buffer_i])
   `BNG_ASSERT(ReadKnown, store_rd_i |-> !$isunknown({store_rd_buffer_i, store_rd_addr_i}))
+  `BNG_ASSERT(FillStartIsStart, fill_start_o == (start ? (NUM_BUFS'(1) << beat_buffer) : '0))
   `BNG_ASSERT_ONEHOT0(OneFill, filling_o)
   `BNG_ASSERT(ValidNotFilling, (valid_q & filling_o) == '0)
   `BNG_ASSERT(FillLenInRange, (fill_len_q[0] <= StoreFull) && (fill_len_q[1] <= StoreFull))

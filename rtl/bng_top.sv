@@ -252,6 +252,37 @@ module bng_top
   );
 
   // ==========================================================================
+  // Occasion commands
+  // ==========================================================================
+
+  // GO, ABORT and DISCARD are decoded from the APB access and reach the
+  // end-record queue through the scheduler's start and stop, so they are
+  // registered here to keep the APB decode out of that path. The live
+  // configuration cannot change in the cycle between, because the next APB
+  // access phase comes two cycles later at the earliest.
+  logic                go_q;
+  logic                go_buffer_q;
+  logic                go_reuse_q;
+  logic                abort_q;
+  logic [NUM_BUFS-1:0] discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      go_q        <= 1'b0;
+      go_buffer_q <= 1'b0;
+      go_reuse_q  <= 1'b0;
+      abort_q     <= 1'b0;
+      discard_q   <= '0;
+    end else begin
+      go_q        <= go;
+      go_buffer_q <= go_buffer;
+      go_reuse_q  <= go_reuse;
+      abort_q     <= abort;
+      discard_q   <= discard;
+    end
+  end
+
+  // ==========================================================================
   // Scheduler
   // ==========================================================================
 
@@ -262,12 +293,12 @@ module bng_top
   ) u_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .go_i          (go),
-      .go_buffer_i   (go_buffer),
-      .go_reuse_i    (go_reuse),
+      .go_i          (go_q),
+      .go_buffer_i   (go_buffer_q),
+      .go_reuse_i    (go_reuse_q),
       .live_cfg_i    (live_cfg),
-      .abort_i       (abort),
-      .discard_i     (discard),
+      .abort_i       (abort_q),
+      .discard_i     (discard_q),
       .go_full_o     (go_full),
       .occasion_o    (occasion),
       .busy_o        (sched_busy),
@@ -424,7 +455,9 @@ module bng_top
   logic unused_top;
   assign unused_top = ^{dma_count.skipped, dma_count.dropped, dma_count.fill_abandoned, core_busy};
 
-  `BNG_ASSERT(NoLoadForAbsentCore, ((load_start | chan_we | load_done) >> NumCores) == '0)
+  if (NumCores < NUM_CORES) begin : gen_absent_core
+    `BNG_ASSERT(NoLoadForAbsentCore, ((load_start | chan_we | load_done) >> NumCores) == '0)
+  end
   `BNG_ASSERT(IngressNeverWritesOwned, (fill_start & owned) == '0)
   `BNG_ASSERT_KNOWN(IrqKnown, irq_o)
   `BNG_ASSERT_KNOWN(ReadyKnown, pready_o)

@@ -2,13 +2,13 @@
 # mutants.mk : mutant draw and runs
 # ============================================================================
 
-# Included by the top Makefile after dv/core/core.mk and
-# dv/list_sort/list_sort.mk, whose binaries are the build steps below.
+# Included by the top Makefile after dv/core/core.mk, dv/list_sort/list_sort.mk
+# and dv/top/top.mk, whose binaries are the build steps below.
 
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_BUILD   := $(BUILD)/mutants
 MUTANT_SEED    ?= 1
-MUTANT_JOBS    ?= 4
+MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 
 # Rows to run, all when empty
@@ -74,11 +74,19 @@ MUTANT_RUN_bng_rntirec := no
 MUTANT_WHY_bng_rntirec := the unit is not written yet
 export MUTANT_WHY_bng_rntirec
 
-# Build step of each test, as a target inside a copy built with BUILD=build
-MUTANT_STEPS := test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
-                test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN)) \
+# Build step of each test, as a target inside a copy built with BUILD=build.
+# Jobs start in this order, the slowest build first.
+MUTANT_STEPS := test-top=test-top-build \
+                test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
                 test-ratrec-cycles=$(patsubst $(BUILD)/%,build/%,$(RATREC_BIN)) \
-                test-top=test-top-build
+                test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN))
+
+# Model folders of each test under BUILD, comma separated, which the
+# unmutated copy takes over instead of building the same models again
+MUTANT_REUSE := test-top=$(patsubst $(BUILD)/%,%,$(TOP_BUILD)) \
+                test-core=$(patsubst $(BUILD)/%,%,$(CORE_DIR)) \
+                test-ratrec-cycles=$(patsubst $(BUILD)/%,%,$(RATREC_DIR)) \
+                test-list-sort=$(patsubst $(BUILD)/%,%,$(LIST_SORT_DIR)),$(patsubst $(BUILD)/%,%,$(LIST_DIR))
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -89,6 +97,7 @@ MUTANT_STEPS := test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
 mutants:
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_SEED_RUN=$(SEED) MUTANT_STEPS="$(MUTANT_STEPS)" \
+	  MUTANT_MAIN_BUILD=$(BUILD) MUTANT_REUSE="$(MUTANT_REUSE)" \
 	  MUTANT_UNITS="$(MUTANT_UNITS)" \
 	  MUTANT_RUN_UNITS="$(foreach unit,$(MUTANT_UNITS),$(if $(filter yes,$(MUTANT_RUN_$(unit))),$(unit)))" \
 	  dv/mutants/run.sh $(MUTANT_IDS)

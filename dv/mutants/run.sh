@@ -13,14 +13,24 @@ cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 out=${MUTANT_BUILD:-build/mutants}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 seed=${MUTANT_SEED_RUN:-7}
 snapshot=$out/snapshot
+main_build=${MUTANT_MAIN_BUILD:-build}
 
+# Build steps in the order their jobs start, slowest first
 declare -A step=()
+declare -A rank=()
 for pair in ${MUTANT_STEPS:-}; do
   step[${pair%%=*}]=${pair#*=}
+  rank[${pair%%=*}]=${#rank[@]}
+done
+
+# Model folders that an unmutated copy takes from the tree's own build
+declare -A reuse=()
+for pair in ${MUTANT_REUSE:-}; do
+  reuse[${pair%%=*}]=${pair#*=}
 done
 
 trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'; }
@@ -120,6 +130,18 @@ run_one() {
   rm -rf -- "$dir"
   mkdir -p "$dir"
   cp -a "$snapshot/." "$dir/"
+
+  # The unmutated copy runs the models that the tree's build already holds.
+  # Times are kept, so make rebuilds one only if a source is newer.
+  if [[ $id == base && -n ${reuse[$test]:-} ]]; then
+    local folder
+    for folder in ${reuse[$test]//,/ }; do
+      if [[ -d $main_build/$folder ]]; then
+        mkdir -p "$dir/build/$(dirname "$folder")"
+        cp -a "$main_build/$folder" "$dir/build/$folder"
+      fi
+    done
+  fi
 
   # Plant the fault
   if [[ $id != base ]]; then
@@ -261,10 +283,15 @@ rsync -a --delete --exclude=/.git --exclude=/build --exclude=/model/build --excl
 
 echo "mutants: ${#to_run[@]} to run, ${#waiting[@]} not yet run, $jobs at a time, seed $seed, copies in $out"
 
+# Unmutated copies first, then rows by the rank of their build step, so the
+# slowest builds do not start last
 if ((${#to_run[@]} > 0)); then
   {
-    for test in $tests; do echo "base:$test"; done
-    printf '%s\n' "${to_run[@]}"
+    for test in $tests; do echo "${rank[$test]:-99} base:$test"; done | sort -s -n -k1,1 | cut -d' ' -f2
+    for id in "${to_run[@]}"; do
+      test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
+      echo "${rank[$test]:-99} $id"
+    done | sort -s -n -k1,1 | cut -d' ' -f2
   } | xargs -P "$jobs" -I '{}' "$0" --one '{}'
 fi
 

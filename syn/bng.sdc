@@ -1,0 +1,45 @@
+# ============================================================================
+# bng.sdc : clock and port constraints
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+
+set period 2604
+
+create_clock -name clk -period $period [get_ports clk_i]
+
+# ----------------------------------------------------------------------------
+# Ports
+# ----------------------------------------------------------------------------
+
+# The neighbouring blocks are assumed to launch from and capture in flops on
+# the same clock, with 40 percent of the period spent outside this block.
+set input_max  [expr {0.4 * $period}]
+set input_min  50
+set output_max [expr {0.4 * $period}]
+set output_min 50
+
+set_input_delay  -clock clk -max $input_max  [all_inputs -no_clocks]
+set_input_delay  -clock clk -min $input_min  [all_inputs -no_clocks]
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 3.9 [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+
+# rst_ni is asynchronous and is released through the reset synchronizer.
+set_false_path -from [get_ports rst_ni]
+
+# Before placement the synchronized reset is one unbuffered net to every flop,
+# so its recovery and removal checks mean nothing and only data pins are timed.
+# A placed design, with its reset tree buffered, sets reset_buffered to 1
+# before reading this file.
+if {![info exists reset_buffered] || !$reset_buffered} {
+  set_false_path -to [all_registers -async_pins]
+}
