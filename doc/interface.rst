@@ -126,13 +126,15 @@ setup phase, which is safe because RING_WR only advances. A write to RING_BASE
 or RING_SIZE clears RING_WR and RING_RD. Writing IRQ_STATUS.WATERMARK has no
 effect.
 
-An accepted GO or CTRL write shows in STATUS, OCCASION and STATUS.GO_FULL from
-the cycle after its access phase. The next APB transfer is decoded in that
-cycle at the earliest, so it reads the new values, and a GO in it is judged
-against a GO_FULL that counts the first GO. Two GO writes at the smallest APB
-spacing therefore never admit a fifth cancelled end record. An occasion that
-starts after the GO, and the records and releases that follow, show in later
-cycles.
+An accepted GO or CTRL write reaches the scheduler one cycle after its access
+phase and shows in STATUS, OCCASION and STATUS.GO_FULL from the second cycle
+after it. A read in the transfer that directly follows the write therefore
+returns the values from before the write, and the transfer after that returns
+the new ones. A GO is judged against GO_FULL in its access phase, which comes
+at least two cycles after the access phase of the GO before it, so GO_FULL
+counts that GO, and two GO writes at the smallest APB spacing never admit a
+fifth cancelled end record. An occasion that starts after the GO, and the
+records and releases that follow, show in later cycles.
 
 The scan decode uses no RNTI and no candidate descriptor, so in the scan build
 the RNTI and CAND registers do not exist. Firmware that writes them in the scan

@@ -37,8 +37,11 @@ bng_dma           result FIFO, record formatter, AXI write master, ring pointers
 =============================
 
 The register file decodes GO and CTRL and passes them as one-cycle pulses,
-together with the live configuration. The scheduler copies the configuration in
-the cycle of the pulse.
+together with the live configuration. bng_top registers the pulses once on
+their way to the scheduler, to keep the APB decode out of the scheduler's start
+path. The scheduler copies the configuration in the cycle of the registered
+pulse, which is the cycle after the write, when the live registers cannot yet
+have changed.
 
 ==================  =========  ==============================================
 Signal              Dir        Meaning
@@ -65,7 +68,8 @@ the end record not yet queued), or when a GO is pending and END_QUEUE_DEPTH
 cancelled end records already wait, so that a GO would need a fifth. It is
 registered from the next state, like occasion_o, pending_o, busy_o and owned_o,
 so each of them shows a go_i, abort_i or discard_i from the following cycle.
-APB places the next access phase two cycles after go_i at the earliest, so the
+go_i comes one cycle after the access phase of its write, and APB places the
+next access phase two cycles after that access phase at the earliest, so the
 next GO is judged with the first one counted.
 
 In the scan build owned_o also covers a buffer held after its occasion ended

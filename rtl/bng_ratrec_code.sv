@@ -217,7 +217,7 @@ module bng_ratrec_code
   // Assertions
   // ==========================================================================
 
-  `BNG_ASSERT_CLK(NoJobInReset, (!rst_ni && $past(!rst_ni)) |-> !job_ready_o, clk_i, 1'b1)
+  `BNG_ASSERT_IN_RESET(NoJobInReset, !job_ready_o)
   `BNG_ASSERT_STABLE(JobStable, job_valid_i, job_ready_o, job_i)
   `BNG_ASSERT_KNOWN(JobValidKnown, job_valid_i)
   `BNG_ASSERT(JobKnown, job_valid_i |-> !$isunknown(job_i))

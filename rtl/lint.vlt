@@ -18,3 +18,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 // The synchronizer output is the asynchronous reset of every unit and also
 // feeds the disable iff clause of their assertions.
 lint_off -rule SYNCASYNCNET -file "*rtl/bng_reset_sync.sv" -match "*sync_q*"
+
+// In-reset assertions
+// BNG_ASSERT_IN_RESET arms its check at the first clock edge with a flag that
+// starts at 0. It exists only with assertions on and never reaches synthesis.
+lint_off -rule PROCASSINIT -file "*" -match "*_armed_q*"
