@@ -97,39 +97,54 @@ SDC variable reset_buffered to 1 to time the asynchronous pins again.
 -------------
 
 The table below gives the cells and area of each front-end unit from make
-synth, with its submodules, and the worst setup slack of the paths that end
-in the unit, for the ue build with one core.
+synth TOP=bng_top SYN_PARTS=bng_top, with its submodules, for the ue build
+with two cores as black boxes.
 
-===============  ======  ==========  ===========  ==============================
-Unit             Cells   Area (um2)  Worst slack  Limiting path
-===============  ======  ==========  ===========  ==============================
-bng_ratrec       39,233  5,396       > +400 ps
-bng_sched        26,174  3,726       +35.4 ps     s_axis_tuser_i through the
-                                                  occasion start and stop to the
-                                                  end-record queue
-bng_dma          11,014  1,667       > +400 ps
-bng_regs          6,528  900         +308.1 ps
-bng_ingress       1,192  13,576      > +400 ps
-outputs                              -307.2 ps    paddr_i to prdata_o
-front end        84,161  25,269      -307.2 ps    32 failing endpoints, all
-                                                  prdata_o
-===============  ======  ==========  ===========  ==============================
+===============  ======  ==========
+Unit             Cells   Area (um2)
+===============  ======  ==========
+bng_ratrec       39,190  5,395
+bng_sched        26,875  3,804
+bng_dma          11,911  1,745
+bng_regs          6,920  955
+bng_ingress       1,194  13,576
+front end        86,111  25,478
+===============  ======  ==========
 
-bng_ingress holds the four fakeram7_2048x39 macros, which make up nearly all of
-its area. The largest modules are the combining buffer of rate recovery
-(u_combine, 18,336 cells), the job enumerator (14,340), the result FIFO of
-the DMA (8,538, four 512-bit records in flops) and the end-record queue
-(7,301). The total negative slack is -6,142.6 ps and the worst hold slack
-+39.6 ps with an ideal clock. The only slew and capacitance violations are on
+The worst setup slack is -36.8 ps with 352 failing endpoints and a total
+negative slack of -8,641.3 ps. Every failing path starts at s_axis_tuser_i,
+passes the first-beat logic of bng_ingress, the scheduler's occasion start and
+stop, the enumerator's offer and the outstanding-job adder, and ends in the
+write decode of the end-record queue. The worst hold slack is +41.6 ps with
+an ideal clock. bng_ingress holds the four fakeram7_2048x39 macros, which make
+up nearly all of its area. The only slew and capacitance violations are on
 the synchronized reset net, which drives every flop unbuffered.
 
 3.2 Core
 --------
 
-No core run finished in time for this document. The first attempt on the
-whole ue build spent more than an hour of ABC on the lanes of bng_sc alone.
-The lanes, leaves, list and CRC are therefore untimed, and the core area is
-not measured.
+No run of the whole core finished in time for this document, because ABC
+spent more than an hour on the lanes of bng_sc alone. Three core units were
+synthesized alone with make synth TOP=<unit>, which puts the SDC's 40 percent
+budgets on their ports. The table below gives the results.
+
+=============  =======  ==========  ===========  ============================
+Unit           Cells    Area (um2)  Worst slack  Limiting path
+=============  =======  ==========  ===========  ============================
+bng_crc        27,868   3,805       +79.4 ps
+bng_list       88,339   10,138      -1.0 ps      psum_rd_chunk_i to the
+                                                 partial-sum read (4
+                                                 endpoints)
+bng_sc_leaf    122,019  15,237      -194.6 ps    sel_choice_i to the leaf
+                                                 state (234 endpoints)
+=============  =======  ==========  ===========  ============================
+
+Both failing groups start at input ports. Inside the core these ports are
+driven from registers of bng_sc and bng_list, so the port budget overstates
+their delay, and only a run of the whole core can settle them. The partial
+sums take 68,359 of the list's cells and the RATE0 and REP sums 59,193 of the
+leaf's. The lanes and the walk controller are untimed, and the area of a whole
+core is not measured.
 
 3.3 Failing Paths
 -----------------
@@ -141,19 +156,21 @@ what was done about each. The slack after the fix is from the run in section
 ==================================  ========  ========  ========================
 Path                                Before    After     Fix
 ==================================  ========  ========  ========================
-paddr_i through the GO and ABORT    -426.6    +35.4 ps  go, abort and discard
+paddr_i through the GO and ABORT    -426.6    -36.8 ps  go, abort and discard
 decode, scheduler start and stop,   ps        (path     registered in bng_top
 to the end-record queue                       below)    between bng_regs and
                                                         bng_sched
-paddr_i through the GO decode to    -79.3 ps  +286.0    same register stage
-the pending shadow enables                    ps
-s_axis_tvalid_i through             -75.2 ps  +149.6    fill_start_o built as a
-fill_start_o, the scheduler start             ps        short cone of its own in
+paddr_i through the GO decode to    -79.3 ps  passes    same register stage
+the pending shadow enables
+s_axis_tvalid_i through             -75.2 ps  passes    fill_start_o built as a
+fill_start_o, the scheduler start                       short cone of its own in
 and stop, to the end-record queue                       bng_ingress
-paddr_i through the read decode     -307.2    -307.2    open, the read data must
-and mux to prdata_o                 ps        ps        be registered in
-                                                        bng_regs from the APB
-                                                        setup phase
+paddr_i through the read decode     -307.2    passes    decode, checks and read
+and mux to prdata_o                 ps                  data registered in the
+                                                        APB setup phase
+s_axis_tuser_i through the          +35.4 ps  -36.8 ps  open
+occasion start and stop to the      (one
+end-record queue                    core)
 ==================================  ========  ========  ========================
 
 The GO register stage makes GO, ABORT and DISCARD take effect one cycle after
@@ -161,11 +178,10 @@ the APB access. The shadow copy still holds the configuration of the GO
 write, because the live registers can change at the earliest in the access
 phase of the next APB transfer, two cycles later.
 
-The path through the occasion start and stop into the end-record queue still
-has only +35.4 ps before layout. It starts at s_axis_tuser_i, passes the
-scheduler's start, the enumerator's offer and the outstanding-job adder, and
-ends in the write decode of the queue. Using a registered stop for the end
-record of a stopped occasion would remove the stream input from it.
+The open path grew with the second core's credit and offer logic. Using a
+registered stop for the end record of a stopped occasion, or comparing the
+registered outstanding count instead of the adder's output for the drain
+decision, would remove the stream input from it.
 
 4. Untimed Paths and Limits
 ===========================

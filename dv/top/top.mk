@@ -19,9 +19,10 @@ TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated
              reuse_rr_fill go_full cut_fill overflow no_marker registers two_cores \
              merge_levels new_both_busy ring_both reset_both reset_both_halt latency
 
-# The random occasion test also runs on these fixed seeds
+# The random occasion test of each build also runs on these fixed seeds
 TOP_RANDOM_SEEDS := 1 2 3
-TOP_RUNS          = $(TOP_TESTS) $(addprefix random@,$(TOP_RANDOM_SEEDS))
+TOP_RANDOM_TEST   = $(if $(filter scan,$(VARIANT)),scan_rnti,random)
+TOP_RUNS          = $(TOP_TESTS) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS))
 
 # Register and counter tests run in both builds, and the scan build runs
 # them with its own tests in place of the ue occasion tests
