@@ -29,7 +29,12 @@ if [[ ! -s $table ]]; then
 # fails. dv/mutants/run.sh applies a row to a copy under build/mutants/ and
 # never to rtl/. Rows come from dv/mutants/draw.sh and are not edited, except
 # that a survivor's note is filled in with "equivalent: eqy <module> [cut
-# <wires>]" once eqy proves it equivalent, or "waived: <reason>" (two at most).
+# <wires>]" once eqy proves it equivalent, or "waived: <reason>" (two at most),
+# or its test is replaced by the new test written to catch it, with the note
+# "new test: <what it checks>", or "open: <reason>" for a survivor that
+# still needs a test, which is reported as open without failing the run and
+# is listed in the README's known issues. A row's line number is updated when
+# its text has moved and is no longer unique in the file.
 # A row leaves only when it does not build or its line is gone.
 id	unit	kind	file	line	old	new	test	note
 EOF

@@ -23,14 +23,16 @@ MUTANT_UNITS := bng_sc bng_list bng_crc bng_core bng_ingress bng_ratrec bng_sche
 
 # Files of each unit. FILE=TEST sends that file's rows to another test.
 MUTANT_FILES_bng_sc      := rtl/bng_sc.sv rtl/bng_sc_ctrl.sv rtl/bng_sc_lanes.sv rtl/bng_sc_leaf.sv \
-                            rtl/bng_sc_label.sv
+                            rtl/bng_sc_label.sv rtl/bng_sc_order.sv rtl/bng_sc_reduce.sv
 MUTANT_FILES_bng_list    := rtl/bng_list.sv rtl/bng_psum.sv rtl/bng_list_sort.sv=test-list-sort
-MUTANT_FILES_bng_crc     := rtl/bng_crc.sv rtl/bng_crc_kmap.sv
+MUTANT_FILES_bng_crc     := rtl/bng_crc.sv rtl/bng_crc_table.sv rtl/bng_crc_queue.sv \
+                            rtl/bng_crc_paths.sv rtl/bng_crc_pkg.sv
 MUTANT_FILES_bng_core    := rtl/bng_chanbuf.sv
 MUTANT_FILES_bng_ingress := rtl/bng_ingress.sv
 MUTANT_FILES_bng_ratrec  := rtl/bng_ratrec.sv rtl/bng_ratrec_code.sv rtl/bng_ratrec_combine.sv \
                             rtl/bng_ratrec_deint.sv rtl/bng_ratrec_frozen.sv
-MUTANT_FILES_bng_sched   := rtl/bng_sched.sv rtl/bng_sched_enum.sv rtl/bng_sched_endq.sv
+MUTANT_FILES_bng_sched   := rtl/bng_sched.sv rtl/bng_sched_enum.sv rtl/bng_sched_endq.sv \
+                            rtl/bng_sched_scan.sv=test-sched-scan
 MUTANT_FILES_bng_regs    := rtl/bng_regs.sv
 MUTANT_FILES_bng_dma     := rtl/bng_dma.sv rtl/bng_dma_format.sv rtl/bng_fifo.sv
 MUTANT_FILES_bng_rntirec := rtl/bng_rntirec.sv
@@ -56,10 +58,10 @@ MUTANT_TEST_bng_ratrec  := test-top
 MUTANT_TEST_bng_sched   := test-top
 MUTANT_TEST_bng_regs    := test-top
 MUTANT_TEST_bng_dma     := test-top
-MUTANT_TEST_bng_rntirec := test-top
+MUTANT_TEST_bng_rntirec := test-crc-scan
 
 # A unit's rows run from the landing where its own tests first pass. Until
-# then they are reported as not yet run, with the reason below.
+# then they are reported as not yet run, with the reason in MUTANT_WHY_<unit>.
 MUTANT_RUN_bng_sc      := yes
 MUTANT_RUN_bng_list    := yes
 MUTANT_RUN_bng_crc     := yes
@@ -69,17 +71,16 @@ MUTANT_RUN_bng_ratrec  := yes
 MUTANT_RUN_bng_sched   := yes
 MUTANT_RUN_bng_regs    := yes
 MUTANT_RUN_bng_dma     := yes
-MUTANT_RUN_bng_rntirec := no
-
-MUTANT_WHY_bng_rntirec := the unit is not written yet
-export MUTANT_WHY_bng_rntirec
+MUTANT_RUN_bng_rntirec := yes
 
 # Build step of each test, as a target inside a copy built with BUILD=build.
 # Jobs start in this order, the slowest build first.
 MUTANT_STEPS := test-top=test-top-build \
                 test-core=$(patsubst $(BUILD)/%,build/%,$(CORE_BIN)) \
                 test-ratrec-cycles=$(patsubst $(BUILD)/%,build/%,$(RATREC_BIN)) \
-                test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN))
+                test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN)) \
+                test-crc-scan=$(patsubst $(BUILD)/%,build/%,$(CRC_BIN)) \
+                test-sched-scan=$(patsubst $(BUILD)/%,build/%,$(SCHED_BIN))
 
 # Model folders of each test under BUILD, comma separated, which the
 # unmutated copy takes over instead of building the same models again

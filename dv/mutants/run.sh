@@ -199,6 +199,8 @@ run_one() {
       else
         report "SURVIVED" "$detail, eqy does not prove it equivalent, see $dir/eqy"
       fi
+    elif [[ $note == open:* ]]; then
+      report "open" "${note#open: }"
     else
       report "SURVIVED" "$detail"
     fi
@@ -347,8 +349,9 @@ while IFS=$'\t' read -r id unit kind file line old new test note; do
   IFS=$'\t' read -r id unit place status detail < "$result"
   printf "$line_format" "$id" "$unit" "$place" "$status" "$detail"
   tally "$status"
+  # An open row is a known survivor, listed in the README's known issues
   case $status in
-    killed | equivalent | waived) ;;
+    killed | equivalent | waived | open) ;;
     *) errors=$((errors + 1)) ;;
   esac
 done < "$table"

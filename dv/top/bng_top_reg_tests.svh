@@ -346,6 +346,12 @@ class bng_top_reg_tests;
       end
     end
 
+    // Enables alone raise no interrupt
+    apb.write(BNG_REG_IRQ_ENABLE, 32'h0000_001F);
+    repeat (4) @(negedge env.pvif.clk_i);
+    if (env.pvif.irq !== 1'b0) bng_log::error("irq_o set with every enable and no status bit");
+    apb.write(BNG_REG_IRQ_ENABLE, 0);
+
     // Read-back
     foreach (rows[k]) begin
       bng_reg_row row = rows[k];

@@ -9,10 +9,12 @@ arrive on a 64-bit AXI4-Stream, firmware programs the block over APB4, and
 records leave through a 128-bit AXI4 master. The RTL is SystemVerilog and
 targets ASAP7 at 384 MHz.
 
-Two builds are planned. The ue build matches the CRC against the RNTI list and
-is the one that exists today, with one decoder core. The scan build, which
-searches every CCE start position and recovers the RNTI from the CRC residue,
-has no RTL yet.
+Two builds are selected by `VARIANT`. The ue build matches the CRC against the
+RNTI list. The scan build, for network analyzers, searches every CCE start
+position at every aggregation level, up to 96 decodes an occasion, recovers
+the RNTI from the CRC residue of the best path and reports it when the
+path-metric margin reaches a programmable threshold. Both builds have two
+decoder cores.
 
 ```
                     +-------------+     +--------------------------+
@@ -30,10 +32,12 @@ has no RTL yet.
  AXI4 <-------| bng_dma  |                     v                   v
  128-bit      +----------+            +--------------+    +--------------+
                    ^                  | core 0       |    | core 1       |
-                   |       results    | bng_chanbuf  |    | (not yet     |
-                   +------------------| bng_sc       |    |  built)      |
+                   |       results    | bng_chanbuf  |    | same as      |
+                   +------------------| bng_sc       |    | core 0       |
                                       | bng_list     |    |              |
                                       | bng_crc      |    |              |
+                                      | bng_rntirec  |    |              |
+                                      | (scan build) |    |              |
                                       +--------------+    +--------------+
 ```
 
@@ -41,20 +45,30 @@ has no RTL yet.
 
 - CA-SCL decoding with L = 8, N from 64 to 512, A from 12 to 140, E up to
   2,048, repetition, puncturing and shortening as in TS 38.212.
+- Fast-SSC leaves with list-aware splitting: rate-0, repetition, rate-1 and
+  single-parity-check nodes up to 32 bits, each leaf giving its codeword bits
+  to the partial sums and its information bits to the CRC.
 - Eight path lanes of 64 min-sum f/g elements, 8-bit saturating LLRs, lazy
   path copy through pointer tables, a two-stage selection network with a fixed
-  tie rule and 16-bit renormalized metrics.
-- Distributed CRC checked as each CRC bit is decided, with sticky path flags,
-  RNTI masks, early termination and a signed margin.
-- Blind search of 48 candidates with four payload sizes, merging of equal
+  tie rule, chained selection rounds every second cycle and 16-bit
+  renormalized metrics.
+- Distributed CRC with sticky path flags, RNTI masks, early termination and a
+  signed margin, checked a few cycles behind the walk from the constant
+  interleaver pattern.
+- Blind search of 48 candidates with four payload sizes on two cores
+  dispatched from both ends of the aggregation-level order, merging of equal
   decodes, invalid and short-fill detection, GO shadowing with cancellation and
   abandonment, end records in GO order.
+- Scan build: position enumeration from SCAN_START, 96 decodes an occasion,
+  continuation from the first position not searched, residue RNTI recovery and
+  a margin threshold.
 - Rate recovery at 8 LLRs per cycle into a double channel buffer, within
   E/8 + 16 cycles per job.
 - Result ring with watermark interrupt, back-pressure into the cores, HALT and
-  AXI_IDLE for a safe reset.
-- C reference model with a bit-exact fixed-point decoder, a double-precision
-  decoder, and the NR chain checked against py3gpp.
+  AXI_IDLE for a safe reset, and saturating counters.
+- C reference model with a bit-exact fixed-point decoder, a plain
+  double-precision CA-SCL decoder, an occasion model for each build, and the NR
+  chain checked against py3gpp.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, records and
 occasion protocol), `algorithm.rst` (the decoding algorithm, bit exact),
@@ -73,19 +87,21 @@ repository root with
 make test VARIANT=ue SEED=7
 ```
 
-The table below lists the make targets. `VARIANT` selects the build, `SEED`
-the random seed of the tests, and `BUILD` the output folder.
+The table below lists the make targets. `VARIANT` selects the build (`ue` or
+`scan`), `SEED` the random seed of the tests, and `BUILD` the output folder.
 
 | Target               | Action                                                                          |
 |----------------------|---------------------------------------------------------------------------------|
-| `make lint`          | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on bng_top            |
-| `make elab`          | Yosys elaboration, failing on a latch, loop, undriven or multiply driven net    |
-| `make test`          | table, model, unit, core and top-level tests, one log each under `$(BUILD)/test` |
+| `make lint`          | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on bng_top, both builds |
+| `make elab`          | Yosys elaboration of both builds, failing on a latch, loop, undriven or multiply driven net |
+| `make test`          | table, model, unit, core and top-level tests (ue), or the scan build's top-level tests (`VARIANT=scan`) |
 | `make model`         | builds `model/bng_model` and the model library for the testbenches              |
 | `make bler`          | accuracy runs, nine cases, five SNR points of 20,000 frames (outside CI)        |
 | `make far`           | 200,000 noise-only decodes against four RNTIs (outside CI)                      |
 | `make core-cycles`   | cycles per decode of the core at N = 512                                        |
+| `make test-top-latency` | occasion latency, four occasions of 48 N = 512 decodes on two cores          |
 | `make mutants`       | deliberate one-line faults applied to copies, each against its test             |
+| `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, front end and core apart (outside CI) |
 | `make latency-table` | regenerates `doc/latency.rst` from the model                                    |
 | `make tables`        | regenerates `rtl/bng_crc_tables_pkg.sv` from `rtl/gen/gen_crc_tables.py`        |
 
@@ -97,8 +113,18 @@ The model is driven from the command line as, for example,
 ```
 
 CI runs `.ci/run`, which installs py3gpp and then runs `make lint`,
-`make test VARIANT=ue SEED=7`, `make elab` and `make mutants`. Lint waivers are in
-`rtl/lint.vlt` and `dv/common/dv.vlt`, each with its reason.
+`make elab`, `make test VARIANT=ue SEED=7`, `make test VARIANT=scan SEED=7` and
+`make mutants`. Lint and elab run beside the build of the testbench models,
+and the tests beside the mutants, whose runs use every core (`nproc`). Each
+Verilator model is built once, and the mutants' unmutated runs reuse it. Lint
+waivers are in `rtl/lint.vlt` and `dv/common/dv.vlt`, each with its reason.
+
+`make synth` synthesizes the ue build onto ASAP7 (RVT, slow corner) and times
+it at 2,604 ps. The whole build does not finish within this machine's time,
+so the front end (bng_top with the core as a black box) and bng_core are
+synthesized and timed apart, from one script and one SDC in `syn/`, and
+`make synth TOP=<module>` runs one unit. The implementation document gives the
+set-up, constraints and results.
 
 py3gpp provides CRC encoding, polar encoding, rate matching by repetition, the
 reliability sequence, the interleaver tables and an SC decoder. It has no rate
@@ -113,15 +139,21 @@ The figures below were measured in this tree by the make target named.
 
 | Figure                                          | Target                  | Result                                                     |
 |-------------------------------------------------|-------------------------|------------------------------------------------------------|
-| fixed-point model to double model at 1% BLER     | `make bler` (model)     | 0.011 to 0.067 dB over the nine cases, target 0.25 dB      |
+| fixed-point model (fast leaves) to plain double-precision model at 1% BLER | `make bler` (model) | -0.004 to 0.054 dB over the nine cases, target 0.25 dB |
 | false alarms, A = 140 and A = 40, 4 RNTIs        | `make far` (model)      | 0 in 200,000 each, limit 2                                  |
 | RTL core against the fixed-point model           | `make test`             | bit exact on every decode of every test                     |
-| decode cycles, N = 512, A = 40 / 100 / 140       | `make core-cycles`      | 449 / 785 / 983, budget 500 with fast leaves                |
+| decode cycles, N = 512, A = 40 / 100 / 140       | `make core-cycles`      | 232 / 333 / 420 alone, 421 start to start at A = 140, budget 500 |
+| early-terminated noise decode, N = 512, A = 140  | `make core-cycles`      | 292 cycles                                                 |
 | rate recovery per job                            | `make test-ratrec-cycles` | within E/8 + 16 for every case, e.g. 266 at E = 2,048     |
-| occasion of 48 failing N = 512 decodes, 1 core   | `make test-top-latency` | 31,085 cycles, target 13,000 (missed)                       |
-| RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (estimate, not the full count) |
-| RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact |
-| mutants of the core and front-end units          | `make mutants`          | 25 rows in CI: 20 killed, 3 proved equivalent by eqy, 2 waived |
+| occasion of 48 N = 512 decodes on two cores, noise at A = 140 | `make test-top-latency` | 9,001 cycles, target 13,000                   |
+| the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,270 / 8,187 cycles, target 13,000         |
+| 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,121 cycles, target 13,000             |
+| bng_crc alone, ASAP7 slow corner, before layout  | `make synth TOP=bng_crc` | 27,868 cells, budget 30,000, worst slack +79.4 ps at 2,604 ps |
+| front end (bng_top with the cores as black boxes), before layout | `make synth TOP=bng_top SYN_PARTS=bng_top` | 86,111 cells, worst slack -36.8 ps (352 endpoints, one path group) |
+| bng_list and bng_sc_leaf alone, before layout | `make synth TOP=bng_list`, `TOP=bng_sc_leaf` | 88,339 and 122,019 cells, worst slack -1.0 and -194.6 ps from input ports |
+| RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (run before the fast leaves, not the full count) |
+| RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact (run before the fast leaves) |
+| mutants                                          | `make mutants`          | MUTANT_FIGURE |
 
 ## 4 Known Issues
 
@@ -130,16 +162,13 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Occasion latency 31,085 cycles against 13,000 (`make test-top-latency`) | One core, RATE0 and single-bit leaves only, and selection rounds of three cycles. The fast leaves and the second core come next. |
-| Decode cycles 983 at N = 512, A = 140, against the budget of 500 (`make core-cycles`) | Fast leaves not built. Selection rounds take three cycles, so even with the fast leaves the estimate is about 600; two-cycle rounds need the next candidates formed in the broadcast cycle. |
-| REP, RATE1 and SPC leaves not built | FAST_LEAVES is 0. The model and the core testbench run with either value; the RTL stops at elaboration with 1. DR4 is untested until then. |
-| Second core not built | bng_sched, bng_dma and bng_top take NumCores = 2, and the top-level tests pass with two cores, but the ue build ships one. |
-| Scan build not built | No bng_rntirec, no scan enumerator, no file list. Its registers are refused with PSLVERR in the ue build. |
-| Core area above its budget | Pre-layout estimates: bng_crc about 97,000 cells (32 parallel syndrome columns per slot and a copy of the K map in the result register) and the lanes about 150,000, against a budget of 150,000 for a whole core. |
-| Timing not closed | Only pre-layout checks of single units were run: the selection network fits (1,144 ps for its first stage), rate recovery has +0.5 ps after repair, and the walk controller's label lookup shows -180 ps from one unbuffered net. Lanes, leaves and list were not timed, nor the register read mux, the watermark compare, or the scheduler's start path from TVALID into about 1,000 flop enables. No `make synth` or `make pnr` yet. |
-| Full RTL counts of `make bler` and `make far` not run | About 2 h 50 min and 1 h 20 min on this machine. Reduced counts were run, see above. The RTL column uses the testbench's RNTI tables, which differ from the model run's extra RNTIs. |
-| Coverage and formal runs not in place | They join CI once every unit runs at the top level. |
-| Top-level checks by rule | In an abandoned occasion which jobs ran depends on timing, so its end record is checked against consistency rules, and detections within an occasion are compared as a set. |
-| bng_ratrec's mutants not in CI | M19 survives `make test-top`: it delays job acceptance by one cycle, which stays within E/8 + 16, and both waivers are used by core rows. It needs a new test or a proof. The two bng_rntirec rows wait for that unit. |
-| First rate-recovery job of an occasion | Within E/8 + 16 (266 cycles at E = 2,048), but the K map of the core needs 41 cycles from load start, so short N = 512 jobs can wait a few cycles for it. |
-| CI time | About 22 minutes on a clean clone here, 8 for lint, test and elab and 15 for the mutant runs, against the aim of ten minutes. Most of it is Verilator building the top level. |
+| Timing not closed | `make synth` front end: the path from s_axis_tuser_i through the first-beat logic, the occasion start and stop, the enumerator's offer and the outstanding-job adder into the end-record queue fails by 36.8 ps before layout (352 endpoints), with 40 percent of the period as input delay. A registered stop for the end-record write would remove the stream input from it. No run of the whole core finished (ABC ran for more than an hour on the lanes of bng_sc), so the lanes, leaf processors, list and walk controller are untimed. No `make pnr` yet. |
+| Core area above the plan | `make synth TOP=<unit>`: bng_crc 27,868 cells, bng_list 88,339 (68,359 of them partial sums), bng_sc_leaf 122,019 (59,193 of them RATE0 and REP sums). With the lanes, which were not synthesized this round, a core is well above the plan's 200,000 cells. Unit runs also show bng_sc_leaf failing by 194.6 ps and bng_list by 1.0 ps from input ports under the 40 percent port budget, which a run of the whole core must settle. |
+| Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
+| RTL column of `make bler` and `make far` not rerun with the fast leaves | The full counts take about 3 h and 1 h 20 min here. The figures above are from the plain leaf set; `make test` checks the fast-leaf RTL bit for bit against the model on every decode. |
+| Coverage and formal runs not in place | Every unit now runs at the top level, so CI should add the coverage and formal targets; neither is written yet. |
+| Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
+| Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested. |
+| Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
+| Assertions at the first clock edge | With random initial state a simulation may start in reset without a reset edge, so flops take their reset values only at the first clock edge. The in-reset assertions are armed from that edge; seeds that failed before (random@24 and random@25) were not rerun in `make test`. |
+| CI time | CI_TIME_FIGURE |
