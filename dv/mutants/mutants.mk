@@ -9,7 +9,10 @@ MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_BUILD   := $(BUILD)/mutants
 MUTANT_SEED    ?= 1
 MUTANT_JOBS    ?= $(shell nproc)
-MUTANT_TIMEOUT ?= 900
+# Wall-clock limit of each build and test step. A mutant that stops an
+# occasion from ending is caught by the top-level testbench's watchdog of
+# 3,000,000 cycles, which takes longer than 15 minutes on a loaded machine.
+MUTANT_TIMEOUT ?= 3600
 
 # Rows to run, all when empty
 MUTANT_IDS     ?=
