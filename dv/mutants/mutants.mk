@@ -11,7 +11,7 @@ MUTANT_SEED    ?= 1
 MUTANT_JOBS    ?= $(shell nproc)
 # Wall-clock limit of each build and test step. A mutant that stops an
 # occasion from ending is caught by the top-level testbench's watchdog of
-# 3,000,000 cycles, which takes longer than 15 minutes on a loaded machine.
+# 1,000,000 cycles, which can take several minutes on a loaded machine.
 MUTANT_TIMEOUT ?= 3600
 
 # Rows to run, all when empty

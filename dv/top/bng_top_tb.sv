@@ -124,7 +124,7 @@ module bng_top_tb #(
   initial begin
     automatic string  name = plusarg_string("TEST", "single");
     automatic int     seed = plusarg_int("SEED", 7);
-    automatic longint limit = longint'(plusarg_int("TIMEOUT", 3000000));
+    automatic longint limit = longint'(plusarg_int("TIMEOUT", 1000000));
 
     env = new(rif, sif, pif, aif, longint'(seed));
     tests = new(env, longint'(seed));

@@ -153,7 +153,7 @@ The figures below were measured in this tree by the make target named.
 | bng_list and bng_sc_leaf alone, before layout | `make synth TOP=bng_list`, `TOP=bng_sc_leaf` | 88,339 and 122,019 cells, worst slack -1.0 and -194.6 ps from input ports |
 | RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (run before the fast leaves, not the full count) |
 | RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact (run before the fast leaves) |
-| mutants                                          | `make mutants`          | MUTANT_FIGURE |
+| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 24 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), 2 open (M31, M37); in the last full run M24 passed the then 900 s wall-clock limit on a loaded machine before the testbench's cycle watchdog could catch it, so the limit is now 3,600 s and the watchdog 1,000,000 cycles (the longest test takes about 50,000); the full run was not repeated after that change |
 
 ## 4 Known Issues
 
@@ -171,4 +171,7 @@ a weakness found by a test or by reasoning.
 | Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
 | Assertions at the first clock edge | With random initial state a simulation may start in reset without a reset edge, so flops take their reset values only at the first clock edge. The in-reset assertions are armed from that edge; seeds that failed before (random@24 and random@25) were not rerun in `make test`. |
-| CI time | CI_TIME_FIGURE |
+| Mutants M31 and M37 survive | M31 (reset value of bng_crc's early flag) is overwritten at every decode start and reaches no port outside a decode; M37 (default of the leaf's unchained flip request) lies on the path that offers a flip round unchained when its chained request was late, which bng_list's acceptance of every chained request in its broadcast cycle seems never to leave. Both waivers are used (M04, M08), so both rows are reported as open by `make mutants` until a test, a proof or the removal of that path settles them. |
+| Unchained fallback of the leaf | bng_sc_leaf can offer a flip round unchained after a late chained request. No test reaches it (M37), and it may be unreachable with bng_list as built; the design review asks for it to be proved unreachable and removed. |
+| Scan test summary line | The last line of a scan-build test counts the ue firmware's occasions and records (0), while the scan firmware's own line above it gives the real counts. The checks themselves run. |
+| CI time | About 51 minutes for `.ci/run` on a clean clone here (41 of them `make mutants`, eight rows at a time beside both builds' tests), against the aim of ten. The top-level testbench takes about 10 minutes a run under that load, and each of its twelve mutant rows builds and runs its own copy. |
