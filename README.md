@@ -153,7 +153,7 @@ The figures below were measured in this tree by the make target named.
 | bng_list and bng_sc_leaf alone, before layout | `make synth TOP=bng_list`, `TOP=bng_sc_leaf` | 88,339 and 122,019 cells, worst slack -1.0 and -194.6 ps from input ports |
 | RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (run before the fast leaves, not the full count) |
 | RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact (run before the fast leaves) |
-| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 24 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), 2 open (M31, M37); in the last full run M24 passed the then 900 s wall-clock limit on a loaded machine before the testbench's cycle watchdog could catch it, so the limit is now 3,600 s and the watchdog 1,000,000 cycles (the longest test takes about 50,000); the full run was not repeated after that change |
+| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 24 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), 2 open (M31, M37); in the last full run M24 passed the then 900 s wall-clock limit on a loaded machine before the testbench's cycle watchdog could catch it, so the limit is now 3,600 s and the watchdog 1,000,000 cycles (the longest test takes about 50,000); with that change `make mutants MUTANT_IDS=M24` kills M24 in abandon_idle (870 s on a quiet machine), and the full run was not repeated |
 
 ## 4 Known Issues
 
