@@ -94,23 +94,37 @@ slot keeps only the lane it descends from (its origin), the positions it has
 flipped against that lane's hard decisions, and the parity of its flips. The
 broadcast permutes them like the pointer tables. Round r flips the position of
 rank r in a RATE1 leaf and of rank r + 1 in an SPC leaf. The first round takes
-its rank straight from the minimum tree in the cycle it is found. In an SPC
-leaf it carries the parity penalty in both deltas, which gives the same
-metrics as adding the penalty before the round.
+its rank straight from the minimum tree in the cycle it is found. The request
+register is free in that cycle, because no round is in flight and a RATE0 ADD
+still held there is accepted in it. In an SPC leaf the first round carries
+the parity penalty in both deltas, which gives the same metrics as adding the
+penalty before the round.
 
 Every later round is formed in the cycle after its predecessor is accepted and
 is offered as a chained operation, with one delta pair per source candidate
-2p + c, from the predecessor's broadcast cycle. If bng_list does not take it
-in that cycle, the leaf drops it and offers the round unchained, from the new
-slots, two cycles after the broadcast.
+2p + c, in the predecessor's broadcast cycle. bng_list broadcasts exactly two
+cycles after it accepts a SELECT and takes a chained operation in the
+broadcast cycle, so every chained round is taken in the cycle it is first
+offered. Round r needs rank r (RATE1) or r + 1 (SPC), and by the cycle the
+round is formed the minimum tree has found 2r (RATE1) or 2r + 1 (SPC) ranks, or
+all min(L, Nv) of them, so the rank is always there in time. A round is
+therefore never late, and the leaf has no second way to offer one. Assertions
+check that a flip leaf never misses the cycle of a round, that it never waits
+with nothing offered or in flight, and that every chained operation is taken
+when offered. The proof run by make formal shows the same properties in every
+reachable state, with no depth bound, and takes the handshakes of bng_list and
+the walk controller as assumptions.
 
-Between broadcasts the leaf registers the codeword x that each of the 16
-candidates would finish with, including the SPC parity fix on the rank-0
-position. In the last broadcast cycle every slot takes x of its source
-candidate. The leaf writes x to the partial sums and gives u = x G (five levels
-of XOR) to bng_crc, with the count Nv for RATE1, Nv - 1 for SPC (u_0 is frozen
-and left out) and 1 for REP and single bits. The walk issues its next step in
-the cycle after that broadcast.
+Between broadcasts the leaf registers, for each of the 16 candidates, the
+codeword x it would finish with, including the SPC parity fix on the rank-0
+position, and its information bits u = x G. In the last broadcast cycle every
+slot takes x and u of its source candidate. The leaf writes x to the partial
+sums and gives u to bng_crc, with the count Nv for RATE1, Nv - 1 for SPC (u_0
+is frozen and left out) and 1 for REP and single bits. The broadcast reaches
+both through one 16-to-1 multiplexer and no XOR, because it arrives from the
+flops of the selection network and goes on into the CRC and partial-sum logic
+in the same cycle. The walk issues its next step in the cycle after that
+broadcast.
 
 bng_list forms two candidates for every active slot, at index 2p + c, and the
 two-stage network bng_list_sort orders them by (metric, index). The first stage

@@ -246,9 +246,12 @@ the rate-recovery hand-off were recomputed and found sound.
      - A chained list request that was not taken could be replaced by an
        unchained one, changing a valid payload without ready.
      - low
-     - bng_list always takes a chained request that is valid in the broadcast
-       cycle, and the leaf raises valid for it only when it is on time.
-     - test-list-sort, test-core, handshake assertions in bng_list
+     - The unchained fallback was removed as unreachable. Each chained round
+       is formed in the cycle after its predecessor is accepted, so it is
+       valid in the broadcast cycle, where bng_list always takes it, and the
+       minimum tree is always ahead of the rank it needs.
+     - make formal (sc_leaf), assertions NoLateRound, NoFlipStall and
+       ChainTakenWhenOffered in bng_sc_leaf, test-core, test-top
    * - R14
      - The unit document still described the K map and a flag answer one
        cycle after each leaf.

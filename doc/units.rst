@@ -431,10 +431,10 @@ source candidate of the round in flight: survivor i of that round, with parent
 p and choice c, takes entry 2p + c as its own deltas. bng_list accepts a
 chained operation only in the broadcast cycle of the round it follows, and
 forms its candidates from the survivors' metrics in that cycle. Rounds that
-are chained to each other therefore issue every second cycle. A chained
-operation that is not valid by the broadcast cycle must wait and be offered
-again unchained, in the new slot order. In an unchained operation the entries
-of inactive slots are zero. In a chained operation the entries of inactive
-parents are zero, and the entries of candidates that do not survive are
-ignored. leaf_o.last is not set when the final leaf is RATE0,
-and bng_crc takes the end of the decode from dec_end_i.
+are chained to each other therefore issue every second cycle. bng_sc forms a
+chained operation in the cycle after the round it follows is accepted, so it
+is offered in that round's broadcast cycle and taken there, and it never
+waits. In an unchained operation the entries of inactive slots are zero. In a
+chained operation the entries of inactive parents are zero, and the entries of
+candidates that do not survive are ignored. leaf_o.last is not set when the
+final leaf is RATE0, and bng_crc takes the end of the decode from dec_end_i.

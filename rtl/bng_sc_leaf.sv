@@ -221,8 +221,7 @@ module bng_sc_leaf
   logic [L-1:0][LEAF_MAX-1:0] flips_q;
   logic [L-1:0] odd_q;
 
-  logic [L-1:0][MagW-1:0] slot_mag;  // rank of the round in flight
-  logic [L-1:0][MagW-1:0] slot_next;  // rank of the round after it
+  logic [L-1:0][MagW-1:0] slot_next;  // rank of the round after the one in flight
   logic [L-1:0][MagW-1:0] slot_first;  // rank 0
   logic [L-1:0][PosW-1:0] slot_pos;
   logic [L-1:0][PosW-1:0] slot_first_pos;
@@ -235,18 +234,15 @@ module bng_sc_leaf
   assign rank_next = rank_of(req_round_q + 1'b1, spc);
 
   // Ranks are picked per lane first, then each slot reads its origin lane
-  logic [L-1:0][MagW-1:0] lane_mag;
   logic [L-1:0][MagW-1:0] lane_next;
   logic [L-1:0][PosW-1:0] lane_pos;
 
   always_comb begin
     for (int unsigned k = 0; k < L; k++) begin
-      lane_mag[k]  = rank_mag[k][rank_now[RankW-2:0]];
       lane_next[k] = rank_mag[k][rank_next[RankW-2:0]];
       lane_pos[k]  = rank_pos[k][rank_now[RankW-2:0]];
     end
     for (int unsigned p = 0; p < L; p++) begin
-      slot_mag[p]       = lane_mag[origin_q[p]];
       slot_next[p]      = lane_next[origin_q[p]];
       slot_first[p]     = rank_mag[origin_q[p]][0];
       slot_pos[p]       = lane_pos[origin_q[p]];
@@ -256,11 +252,14 @@ module bng_sc_leaf
   end
 
 
-  // Candidate 2p + c of the round in flight, registered between broadcasts
+  // Candidate 2p + c of the round in flight, registered between broadcasts.
+  // u = x G is formed here for every candidate rather than after the last
+  // broadcast, so the broadcast only selects it on its way to bng_crc.
   logic [NumCand-1:0][LEAF_MAX-1:0] cand_flips_d;
   logic [NumCand-1:0][LEAF_MAX-1:0] cand_flips_q;
   logic [NumCand-1:0][LEAF_MAX-1:0] cand_x_d;
   logic [NumCand-1:0][LEAF_MAX-1:0] cand_x_q;
+  logic [NumCand-1:0][LEAF_MAX-1:0] cand_u_q;
 
   always_comb begin
     for (int unsigned p = 0; p < L; p++) begin
@@ -276,6 +275,9 @@ module bng_sc_leaf
     if (flip_leaf) begin
       cand_flips_q <= cand_flips_d;
       cand_x_q     <= cand_x_d;
+      for (int unsigned i = 0; i < NumCand; i++) begin
+        cand_u_q[i] <= polar_transform(cand_x_d[i]);
+      end
     end
   end
 
@@ -340,32 +342,10 @@ module bng_sc_leaf
     end
   end
 
-  // Unchained flip round from the slots as they stand. The first SPC round
-  // carries the parity penalty in both deltas, which gives the same metrics
-  // as adding it before the round.
-  list_req_t flip_req;
-
-  always_comb begin
-    flip_req    = '0;
-    flip_req.op = LIST_OP_SELECT;
-    for (int unsigned p = 0; p < L; p++) begin
-      if (active_i[p]) begin
-        if (!spc) begin
-          flip_req.delta1[p] = METRIC_W'(slot_mag[p]);
-        end else if (!gamma[p]) begin
-          flip_req.delta1[p] = mag_sum(slot_mag[p], slot_first[p]);
-        end else if (round_q == '0) begin
-          flip_req.delta0[p] = METRIC_W'(slot_first[p]);
-          flip_req.delta1[p] = METRIC_W'(slot_mag[p]);
-        end else begin
-          flip_req.delta1[p] = mag_diff(slot_mag[p], slot_first[p]);
-        end
-      end
-    end
-  end
-
   // The first flip round takes its rank straight from the search in the
-  // cycle it is found. Every slot is still its own origin then.
+  // cycle it is found. Every slot is still its own origin then. The first SPC
+  // round carries the parity penalty in both deltas, which gives the same
+  // metrics as adding it before the round.
   list_req_t first_req;
 
   always_comb begin
@@ -410,7 +390,6 @@ module bng_sc_leaf
   logic load_bit;
   logic load_sum;
   logic load_first;
-  logic load_flip;
   logic load_chain;
   logic flip_free;
 
@@ -420,17 +399,11 @@ module bng_sc_leaf
   assign load_bit = bit_step && !stop_i;
   assign load_sum = reduce_done && !stop_i;
   assign load_first = flip_free && !stop_i && (round_q == '0) && order_busy && (ranked == rank_now);
-  assign load_flip = flip_free && !stop_i && (ranked > rank_now);
   assign load_chain = flip_leaf && !stop_i && accept_q && (req_round_q != last_round_q) &&
       (ranked > rank_next);
 
-  // A chained round that bng_list did not take in the broadcast cycle is
-  // dropped there and offered again unchained from the new slots. Once every
-  // path is flagged the leaf offers no new round, and it ends without writing
-  // x or u when nothing is left in flight.
-  logic drop;
-
-  assign drop    = leaf_bcast && req_valid_q && req_q.chain && !list_req_ready_i;
+  // Once every path is flagged the leaf offers no new round, and it ends
+  // without writing x or u when nothing is left in flight.
   assign abandon = pending_q && stop_i && !req_valid_q && !inflight_q;
 
   always_ff @(posedge clk_i) begin
@@ -440,8 +413,6 @@ module bng_sc_leaf
       req_q <= sum_req;
     end else if (load_first) begin
       req_q <= first_req;
-    end else if (load_flip) begin
-      req_q <= flip_req;
     end else if (load_chain) begin
       req_q <= chain_req;
     end
@@ -456,14 +427,14 @@ module bng_sc_leaf
     end else begin
       accept_q <= accept && (req_q.op == LIST_OP_SELECT);
 
-      if (load_bit || load_sum || load_first || load_flip || load_chain) begin
+      if (load_bit || load_sum || load_first || load_chain) begin
         req_valid_q <= 1'b1;
-      end else if (accept || drop) begin
+      end else if (accept) begin
         req_valid_q <= 1'b0;
       end
 
-      if (load_first || load_flip) begin
-        req_round_q <= round_q;
+      if (load_first) begin
+        req_round_q <= '0;
       end else if (load_chain) begin
         req_round_q <= req_round_q + 1'b1;
       end
@@ -494,7 +465,7 @@ module bng_sc_leaf
         LEAF_REP: x_new[i] = {LEAF_MAX{sel_choice_i[i]}};
         default:  x_new[i] = cand_x_q[{sel_parent_i[i], sel_choice_i[i]}];
       endcase
-      u_new[i] = polar_transform(x_new[i]);
+      u_new[i] = cand_u_q[{sel_parent_i[i], sel_choice_i[i]}];
     end
   end
 
@@ -551,16 +522,26 @@ module bng_sc_leaf
 
   logic [2:0] loads;
 
-  assign loads = 3'(load_bit) + 3'(load_sum) + 3'(load_first) + 3'(load_flip) + 3'(load_chain);
+  assign loads = 3'(load_bit) + 3'(load_sum) + 3'(load_first) + 3'(load_chain);
 
-  logic unchained_waits;
+  // A flip leaf has no second chance at a round. The first is loaded in the
+  // one cycle its rank is found, and every later one in the cycle after its
+  // predecessor is accepted, which is the cycle before bng_list broadcasts
+  // and takes it. A leaf that is free to load with its next rank found has
+  // missed that cycle and would wait forever.
+  logic late_round;
+  logic flip_stalled;
 
-  assign unchained_waits = list_req_valid_o && !list_req_ready_i && !req_q.chain;
+  assign late_round = flip_free && !stop_i && (ranked > rank_now);
+  assign flip_stalled = flip_leaf && !stop_i && !req_valid_q && !inflight_q && !load_first &&
+      !((round_q == '0) && (ranked < rank_now));
 
-  `BNG_ASSERT(ReqStableUnchained, unchained_waits |=> list_req_valid_o && $stable(list_req_o))
+  `BNG_ASSERT_STABLE(ReqStable, list_req_valid_o, list_req_ready_i, list_req_o)
   `BNG_ASSERT(OneLoadPerCycle, loads <= 3'd1)
-  `BNG_ASSERT(ReqNotOverwritten,
-              (load_bit || load_sum || load_first || load_flip) |-> (!req_valid_q || accept))
+  `BNG_ASSERT(ReqNotOverwritten, (load_bit || load_sum || load_first) |-> (!req_valid_q || accept))
+  `BNG_ASSERT(NoLateRound, !late_round)
+  `BNG_ASSERT(NoFlipStall, !flip_stalled)
+  `BNG_ASSERT(ChainTakenWhenOffered, (list_req_valid_o && list_req_o.chain) |-> list_req_ready_i)
   `BNG_ASSERT(ChainOnlyInFlight, (list_req_valid_o && list_req_o.chain) |-> inflight_q)
   `BNG_ASSERT(LeafStartsWhenReady, (leaf_step && step_first_i) |-> leaf_ready_o)
   `BNG_ASSERT(SelectAnswersLeaf, sel_valid_i |-> pending_q && inflight_q)
