@@ -248,6 +248,14 @@ CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
 irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered, so it follows an
 event or a write of IRQ_ENABLE by one cycle.
 
+The block itself changes only STATUS, IRQ_STATUS, OCCASION, FILL_LENn,
+RING_WR and the counters. Every other register, SCAN_START and CTRL.HALT
+included, changes only by an APB write or a reset, so an APB write can meet a
+change made by the block only on IRQ_STATUS, the counters, RING_RD (checked
+against RING_WR) and RING_WR (cleared by a write to RING_BASE or RING_SIZE).
+Section 6 gives the outcome of each such meeting, and of each CTRL or GO
+request that meets an event of the occasion flow.
+
 3.2 Counters
 ------------
 
@@ -506,6 +514,23 @@ scan occasion ends with SCAN_LIMIT while a GO   the buffer is not held, and the 
 without REUSE for its buffer is pending         new fill
 GO start or ABORT after the 96th decode of a    the end record is unchanged, SCAN_LIMIT when
 scan occasion                                   positions remain, never ABANDONED or ABORTED
+ABORT in the cycle a pending occasion could     the pending GO is cancelled. It does not start,
+start                                           its buffer keeps its valid flag, and its end
+                                                record has CANCELLED
+ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate recovery completes
+cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
+recovery                                        or ABANDONED is set only when a job is left
+                                                unissued after that cycle
+HALT write and a burst ready to start           a burst whose AWVALID is high in the second
+                                                cycle after the access phase or earlier
+                                                completes. No AWVALID rises later while HALT
+                                                is set
+DISCARDn and the TLAST of a fill into buffer    the discard acts in the cycle after its access
+n                                               phase. A TLAST accepted in that cycle or later
+                                                leaves the buffer valid, and an earlier one is
+                                                discarded
+DISCARDn in the cycle an occasion on buffer n   the discard is ignored, and the hold begins
+ends with SCAN_LIMIT
 ==============================================  ===============================================
 
 7. Records

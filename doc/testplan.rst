@@ -39,6 +39,11 @@ test-core               core bit exact against the fixed-point model, nine tests
                         listed in section 3
 test-list-sort          selection network against a reference selection, ties,
                         flagged paths competing
+test-crc-lag            bng_crc alone under fast-leaf traffic against a reference
+                        of the CRC rules, checks lagging behind their leaves,
+                        resets in mid-decode, and all_flagged_o low after each
+                        reset and decode start until the reference flags every
+                        path
 test-ratrec             ingress and rate recovery against the model, ingress
                         error cases, reset with the source sending
 test-ratrec-cycles      every job within E/8 + 16 cycles
@@ -75,11 +80,39 @@ counters            CNT_DECODES, CNT_EARLY, CNT_SKIPPED and CNT_DETECTIONS
                     against the model after full, cancelled and (scan) limited
                     occasions, CNT_DROPPED and CNT_ABANDONED after unmarked
                     beats and cut fills, clearing by any write
-counter_clear       one dropped beat placed at each cycle from 8 before to 4
-                    after a CNT_DROPPED access: the increment of the setup
-                    cycle is seen by neither a read nor a clearing write,
-                    every earlier one by the read only and every later one by
-                    the write only
+counter_clear       every counter against a read and a clearing write in the
+                    cycle of its increment. A dropped beat (CNT_DROPPED) and a
+                    first beat that discards an unfinished fill
+                    (CNT_ABANDONED) are placed at each cycle from 8 before to
+                    4 after the access phase. CNT_DECODES, CNT_DETECTIONS,
+                    CNT_EARLY and CNT_SKIPPED are updated when the DMA takes a
+                    result or an end record, which no port shows, so one
+                    occasion (a detection, an early decode, or a detection
+                    with a cancelled GO queued behind it) is replayed with
+                    the access at each cycle around the update
+irq_clear           IRQ_STATUS.DROPPED, OVERFLOW, OCC_DONE and ERROR against a
+                    read and a write of 1 placed at each cycle from 8 before
+                    to 4 after the dropped beat, the beat past 16,384 LLRs and
+                    the end record's write response (with SLVERR), and irq_o
+                    against the bits after each trial
+ring_race           four-slot ring full with one end record waiting. RING_RD
+                    is moved by one, and a second access is placed at each
+                    cycle around the waiting record's write response: a read
+                    of RING_WR, a RING_RD write (both take effect), a RING_RD
+                    write to the new RING_WR (accepted exactly when a read
+                    would see RING_WR moved) and a write of 1 to every
+                    IRQ_STATUS bit (WATERMARK follows the unread count).
+                    RING_FULL and WATERMARK are checked against the pointers
+                    after each trial
+ctrl_race           DISCARD1 against the TLAST of a fill, HALT against the
+                    start of a replayed occasion's first burst, and ABORT
+                    against the TLAST that lets a pending GO start (placed
+                    from a sweep of STATUS reads that finds where PENDING
+                    falls), each at every cycle around the event. ABORT swept
+                    over the last job hand-off of a replayed three-job
+                    occasion, which no port shows: ABORTED must change once,
+                    and every end record must fit its skipped jobs and
+                    decode count
 scan_rnti           codewords of random RNTIs at random positions, sizes,
                     masks, CCE_LLRS and CORESETs, recovered RNTIs and records
 scan_threshold      one codeword of margin m searched with SCAN_THRESHOLD at m,
@@ -103,9 +136,23 @@ scan_reset_first    APB read and stream beat in the first cycle after reset
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
-fastest increment (one dropped beat a cycle) needs 2^32 cycles. The
-coincidence of a clearing write and an increment is tested on CNT_DROPPED only,
-the one counter whose increments a test can place in a chosen cycle.
+fastest increment (one dropped beat a cycle) needs 2^32 cycles.
+
+Each sweep of counter_clear, irq_clear and ring_race checks one rule against
+the read timing of the interface document (section 2). A read returns the
+value at the end of its setup phase and a write keeps an update of its own
+cycle, so exactly one event offset, the update in the setup cycle, is seen by
+neither the read nor the write. Every earlier event is seen by the read only
+and every later one is kept by the write only. A write that won over an update
+of its own cycle would leave two such offsets. The rule holds whatever the
+delay from the port to the register, which the tests report and do not check.
+The replayed occasions of counter_clear rely on the block taking the same
+cycles for the same occasion from an idle state, which each trial checks on
+its last write response.
+
+CTRL.DISCARDn in the cycle a scan occasion ends with SCAN_LIMIT and its hold
+begins is not tested. The start of the hold shows at no port, and a replayed
+occasion of 96 decodes per trial is too slow for a sweep in test-top.
 
 3. Top-Level Tests
 ==================

@@ -360,7 +360,9 @@ the rounds of the walk carried on as if no path were flagged, and the trace
 ports show them like any other round. A RATE0 leaf makes no broadcast. It comes in the next cycle when no earlier leaf is
 still being checked and the leaf's bits fall in one chunk of the interleaver
 table, which always holds for a single-bit or REP leaf that finds bng_crc
-idle. all_flagged_o stays set for the rest of the decode once it is set, and
+idle. all_flagged_o is low from reset until a decode flags every active path,
+and low from the cycle after dec_start_i until the decode it starts flags every
+active path. It stays set for the rest of the decode once it is set, and
 bng_sc ends the walk when it sees it with flag_valid_o. Selections made by the
 walk after the leaf that flagged every path have no effect on the result. The
 early flag of the result is bng_crc's own finding that every active path was

@@ -219,8 +219,9 @@ module tb_crc_lag;
 
   typedef struct {bit flagged;} leaf_record_t;
 
-  leaf_record_t leaf_queue  [$];
-  core_result_t result_queue[$];
+  leaf_record_t leaf_queue    [$];
+  longint       leaf_cycles   [$];
+  core_result_t result_queue  [$];
   bng_rng       rng;
   longint       cycle;
   int           seed_value;
@@ -231,8 +232,22 @@ module tb_crc_lag;
   int           early_count;
   int           most_lag;
   int           lagged;
+  int           resets;
+  int           raised;
+  int           pushed;
+  int           dropped;
+
+  // all_flagged_o may be high only once the reference has flagged every
+  // path of the decode, and no longer after a reset or a decode start
+  bit           flag_allowed;
+  bit           start_sampled;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic string where(logic in_reset_n);
+    if (in_reset_n === 1'b1) return "in a decode";
+    return "in reset";
+  endfunction
 
   function automatic void fail(string what);
     $display("tb_crc_lag: FAIL cycle %0d seed %0d decode %0d: %s", cycle, seed_value, decodes,
@@ -242,9 +257,16 @@ module tb_crc_lag;
 
   // Leaves are stamped with the cycle they are seen in, checks likewise
   initial begin : flag_monitor
-    longint leaf_cycles[$];
     forever begin
       @(negedge clk);
+      if (!rst_ni) begin
+        flag_allowed  = 1'b0;
+        start_sampled = 1'b0;
+      end else if (start_sampled) begin
+        flag_allowed  = 1'b0;
+        start_sampled = 1'b0;
+      end
+      if (rst_ni && dec_start) start_sampled = 1'b1;
       if (rst_ni && leaf_valid) leaf_cycles.push_back(cycle);
       if (rst_ni && flag_valid) begin
         leaf_record_t record;
@@ -261,8 +283,20 @@ module tb_crc_lag;
         if (all_flagged !== record.flagged) begin
           fail($sformatf("all_flagged_o expected %0d seen %0d", record.flagged, all_flagged));
         end
-        if (all_flagged) killed = 1'b1;
+        if (all_flagged) begin
+          killed = 1'b1;
+          flag_allowed = 1'b1;
+        end
       end
+
+      // Low after reset and after a decode start until every path is flagged.
+      // The clock's first falling edge comes at time zero, before the reset
+      // pulse has reached the flops, so it is not judged.
+      AllFlaggedLow :
+      assert ($time == 0 || flag_allowed || all_flagged === 1'b0)
+      else
+        fail({"all_flagged_o is high ", where(rst_ni), ", before the reference flags every path"});
+      if (rst_ni && all_flagged === 1'b1 && !flag_valid) raised++;
     end
   end
 
@@ -469,6 +503,7 @@ module tb_crc_lag;
     // End of the walk, held until the result is latched
     for (int s = 0; s < L; s++) metric[s] = metric_t'(rng.range(0, 40));
     result_queue.push_back(ref_result(job, metric));
+    pushed++;
     held = 0;
     forever begin
       bit latched;
@@ -493,6 +528,32 @@ module tb_crc_lag;
   // Main
   // ==========================================================================
 
+  // Reset in the middle of a decode, up to cycle limit of it. The reference
+  // forgets the decode, and the inputs stay idle for a few cycles after the
+  // release so that the output is seen out of reset before the next start.
+  task automatic run_decode_or_reset(int limit);
+    bit finished = 1'b0;
+    fork : decode_or_reset
+      begin
+        run_decode();
+        finished = 1'b1;
+      end
+      repeat (limit) @(posedge clk);
+    join_any
+    disable decode_or_reset;
+    if (finished) return;
+
+    idle();
+    leaf_queue.delete();
+    leaf_cycles.delete();
+    dropped += result_queue.size();
+    result_queue.delete();
+    killed = 1'b0;
+    resets++;
+    u_clock.reset(rng.range(1, 4));
+    repeat (rng.pick('{0, 1, 2, 5})) @(posedge clk);
+  endtask
+
   initial begin : main
     int count;
     seed_value = plusarg_int("seed", 1);
@@ -502,25 +563,36 @@ module tb_crc_lag;
     dec_job <= '0;
     idle();
     u_clock.reset(8);
+    repeat (rng.range(0, 3)) @(posedge clk);
 
-    repeat (count) run_decode();
+    for (int n = 0; n < count; n++) begin
+      if (rng.chance(4)) run_decode_or_reset(rng.range(1, 120));
+      else run_decode();
+    end
     while (result_queue.size() > 0) @(posedge clk);
 
-    if (checked != count || leaf_queue.size() != 0) begin
+    if (checked + dropped != pushed || leaf_queue.size() != 0) begin
       fail($sformatf(
-           "%0d results of %0d decodes, %0d leaves unanswered", checked, count, leaf_queue.size()));
+           "%0d results and %0d dropped in reset of %0d decodes that ended, %0d leaves unanswered",
+           checked,
+           dropped,
+           pushed,
+           leaf_queue.size()
+           ));
     end
-    if (detections == 0 || early_count == 0 || lagged == 0) begin
+    if (detections == 0 || early_count == 0 || lagged == 0 || resets == 0 || raised == 0) begin
       fail($sformatf(
-           "%0d detections, %0d early, %0d lagging checks: a case went unexercised",
+           "%0d detections, %0d early, %0d lagging checks, %0d resets in a decode, %0d cycles of all_flagged_o after its check: a case went unexercised",
            detections,
            early_count,
-           lagged
+           lagged,
+           resets,
+           raised
            ));
     end
     $display(
-        "tb_crc_lag: PASS seed %0d: %0d decodes, %0d leaves, %0d detections, %0d early, %0d checks late, most lag %0d",
-        seed_value, checked, leaves, detections, early_count, lagged, most_lag);
+        "tb_crc_lag: PASS seed %0d: %0d decodes, %0d leaves, %0d detections, %0d early, %0d checks late, most lag %0d, %0d resets in a decode",
+        seed_value, checked, leaves, detections, early_count, lagged, most_lag, resets);
     $finish;
   end
 

@@ -2,6 +2,8 @@
 // bng_top_env.svh : bus-functional models wired to one block
 // ============================================================================
 
+typedef class bng_scan_firmware;
+
 class bng_top_env;
 
   virtual bng_reset_if  rif;
@@ -14,6 +16,7 @@ class bng_top_env;
   bng_apb_host          apb;
   bng_axi_memory        memory;
   bng_firmware          fw;
+  bng_scan_firmware     sfw;
   realtime              period;
 
   function new(virtual bng_reset_if rif, virtual bng_stream_if svif, virtual bng_apb_if pvif,
@@ -27,6 +30,27 @@ class bng_top_env;
     apb = new(pvif, seed + 2);
     memory = new(avif, seed + 3);
     fw = new(pvif, apb, memory);
+    sfw = new(pvif, apb, memory);
+  endfunction
+
+  // ==========================================================================
+  // Summary
+  // ==========================================================================
+
+  // The scan build's occasions are scored by the scan firmware, those of
+  // the ue build by the ue firmware
+  bit                   scan_scored;
+
+  function int open_count();
+    return scan_scored ? sfw.expected.size() : fw.expected.size();
+  endfunction
+
+  function int closed_count();
+    return scan_scored ? sfw.closed.size() : fw.closed.size();
+  endfunction
+
+  function int record_count();
+    return scan_scored ? sfw.records : fw.records;
   endfunction
 
   task automatic start();

@@ -54,7 +54,7 @@ class bng_top_reg_tests;
     this.scan_build = scan_build;
     fw = env.fw;
     apb = env.apb;
-    sfw = new(env.pvif, env.apb, env.memory);
+    sfw = env.sfw;
     rng = new(seed ^ 64'h7265_6773);
     occasion_timeout = plusarg_int("OCC_TIMEOUT", 400000);
     fill_rows();
@@ -63,6 +63,7 @@ class bng_top_reg_tests;
   static function bit has(string name);
     case (name)
       "reg_header", "reg_errors", "counters", "counter_clear": return 1'b1;
+      "irq_clear", "ring_race", "ctrl_race": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -71,6 +72,7 @@ class bng_top_reg_tests;
     // Occasions of the scan build are checked by the scan firmware
     if (scan_build) begin
       fw.serve = 1'b0;
+      env.scan_scored = 1'b1;
       sfw.serve = 1'b1;
       fork
         sfw.run();
@@ -82,6 +84,9 @@ class bng_top_reg_tests;
       "reg_errors":    t_errors();
       "counters":      t_counters();
       "counter_clear": t_counter_clear();
+      "irq_clear":     t_irq_clear();
+      "ring_race":     t_ring_race();
+      "ctrl_race":     t_ctrl_race();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
 
@@ -772,116 +777,1378 @@ class bng_top_reg_tests;
   endtask
 
   // ==========================================================================
-  // Clear in the cycle of an increment
+  // Timed accesses and events
   // ==========================================================================
 
-  // One dropped beat is placed at a range of cycles around an APB access to
-  // CNT_DROPPED. A read returns the value at the end of its setup phase, so
-  // it sees the increments of the cycles before the setup phase. A write
-  // keeps the increment of its own cycle and later ones. The increment of
-  // the setup cycle is therefore seen by neither, and every other by exactly
-  // one of the two.
-  task automatic t_counter_clear();
-    bit visible[int];
-    bit kept[int];
-    int unsigned value;
-    int lost[$];
+  // Cycles are numbered by the APB interface and read after a falling edge.
+  // An access phase, a stream beat or a write response numbered c completes
+  // at the rising edge that ends cycle c. An outcome is recorded against the
+  // offset of the event from the access phase, event minus access.
 
-    for (int offset = -8; offset <= 4; offset++) begin
-      int accepted;
-      bit seen;
-      apb.write(BNG_REG_CNT_DROPPED, 0);
-      env.cycles(20);
-      beat_around_access(1'b0, offset, accepted, seen);
-      visible[accepted] = seen;
-      env.cycles(20);
-      apb.expect_read(BNG_REG_CNT_DROPPED, 1);
+  longint unsigned responses[$];
 
-      apb.write(BNG_REG_CNT_DROPPED, 0);
-      env.cycles(20);
-      beat_around_access(1'b1, offset, accepted, seen);
-      env.cycles(20);
-      apb.read(BNG_REG_CNT_DROPPED, value);
-      if (value > 1) bng_log::error($sformatf("CNT_DROPPED reads %0d after one beat", value));
-      kept[accepted] = value == 1;
+  task automatic watch_responses();
+    forever begin
+      @(negedge env.avif.clk_i);
+      #(SettlePs + 1);
+      if (env.avif.rst_ni && env.avif.bvalid === 1'b1 && env.avif.bready === 1'b1)
+        responses.push_back(env.pvif.cycle);
     end
+  endtask
+
+  // One APB transfer whose access phase is cycle `access`. A caller that
+  // returns from one transfer may start the next at once, with its setup
+  // phase in the cycle after the access phase before.
+  task automatic timed_access(bit write, int unsigned addr, int unsigned wdata, longint unsigned access,
+                              output int unsigned rdata, output bit error, input bit at_once = 1'b0);
+    virtual bng_apb_if pvif = env.pvif;
+    apb.lock.get();
+    if (!at_once) @(negedge pvif.clk_i);
+    if (pvif.cycle >= access)
+      bng_log::error($sformatf("APB access wanted in cycle %0d, which has passed (cycle %0d)", access, pvif.cycle));
+    while (pvif.cycle + 1 < access) @(negedge pvif.clk_i);
+    pvif.psel = 1'b1;
+    pvif.penable = 1'b0;
+    pvif.pwrite = write;
+    pvif.paddr = 12'(addr);
+    pvif.pwdata = write ? wdata : rng.next32();
+    pvif.pstrb = write ? 4'hF : 4'h0;
+    @(negedge pvif.clk_i);
+    pvif.penable = 1'b1;
+    #(SettlePs);
+    if (pvif.pready !== 1'b1) bng_log::error($sformatf("APB access to %03h without PREADY", addr));
+    rdata = pvif.prdata;
+    error = pvif.pslverr;
+    @(negedge pvif.clk_i);
+    apb.idle();
+    apb.lock.put();
+  endtask
+
+  task automatic timed_write(int unsigned addr, int unsigned data, longint unsigned access,
+                             bit expect_error = 1'b0);
+    int unsigned unused;
+    bit error;
+    timed_access(1'b1, addr, data, access, unused, error);
+    if (error !== expect_error)
+      bng_log::error($sformatf("APB write %03h <= %08h in cycle %0d: PSLVERR %0d, expected %0d", addr, data,
+                               access, error, expect_error));
+  endtask
+
+  // One beat offered from cycle `offer` until TREADY. TUSER carries the
+  // marker and the buffer, and TKEEP is full.
+  task automatic timed_beat(longint unsigned offer, bit marker, bit buffer, bit last,
+                            output longint unsigned taken);
+    virtual bng_stream_if svif = env.svif;
+    if (!env.source.idle()) $fatal(1, "timed beat while the stream source is busy");
+    @(negedge svif.clk_i);
+    while (env.pvif.cycle < offer) @(negedge svif.clk_i);
+    svif.tvalid = 1'b1;
+    svif.tuser = {buffer, marker};
+    svif.tlast = last;
+    svif.tdata = {rng.next32(), rng.next32()};
+    svif.tkeep = 8'hFF;
+    forever begin
+      #(SettlePs);
+      if (svif.tready === 1'b1) break;
+      @(negedge svif.clk_i);
+    end
+    taken = env.pvif.cycle;
+    @(negedge svif.clk_i);
+    svif.tvalid = 1'b0;
+  endtask
+
+  // Beats back to back, the first with the marker, none with TLAST
+  task automatic stream_block(int beats, bit buffer);
+    virtual bng_stream_if svif = env.svif;
+    longint unsigned limit = env.pvif.cycle + longint'(4 * beats + 1000);
+    if (!env.source.idle()) $fatal(1, "stream block while the stream source is busy");
+    for (int b = 0; b < beats; b++) begin
+      @(negedge svif.clk_i);
+      svif.tvalid = 1'b1;
+      svif.tuser = {buffer, b == 0};
+      svif.tlast = 1'b0;
+      svif.tdata = {rng.next32(), rng.next32()};
+      svif.tkeep = 8'hFF;
+      forever begin
+        #(SettlePs);
+        if (svif.tready === 1'b1) break;
+        if (env.pvif.cycle > limit) $fatal(1, "stream block into buffer %0d stalled at beat %0d", buffer, b);
+        @(negedge svif.clk_i);
+      end
+    end
+    @(negedge svif.clk_i);
+    svif.tvalid = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Outcome of an access against an event
+  // ==========================================================================
+
+  // A trial that lands on an offset already seen must repeat its outcome
+  function void record_outcome(string what, ref bit outcomes[int], input int offset, bit value);
+    if (outcomes.exists(offset) && outcomes[offset] != value)
+      bng_log::error($sformatf("%s: two events %0d cycles from the access phase give different outcomes",
+                               what, offset));
+    outcomes[offset] = value;
+  endfunction
+
+  // visible: a read saw the event. kept: the event survived a clearing
+  // write. A read returns the value at the end of its setup phase, so it
+  // sees updates up to the cycle before the setup phase, and a write keeps
+  // an update of its own cycle. Whatever the delay from the port to the
+  // update, exactly one offset, the update in the setup cycle, is then seen
+  // by neither. A write that wins over the update of its own cycle leaves
+  // two such offsets.
+  function void judge(string what, bit visible[int], bit kept[int], string unit = "cycles from the access phase");
+    int lost[$];
 
     foreach (visible[offset]) begin
       if (!kept.exists(offset)) continue;
       if (visible[offset] && kept[offset])
-        bng_log::error($sformatf("a beat accepted %0d cycles from the access phase is both seen by a read and kept by a clearing write",
-                                 offset));
+        bng_log::error($sformatf("%s: an event %0d cycles from the access phase is both seen by a read and kept by a clearing write",
+                                 what, offset));
       if (!visible[offset] && !kept[offset]) lost.push_back(offset);
     end
     foreach (visible[offset])
+      foreach (visible[other])
+        if (other < offset && visible[offset] && !visible[other])
+          bng_log::error($sformatf("%s: a read sees the event at %0d cycles but not at %0d", what, offset, other));
+    foreach (kept[offset])
+      foreach (kept[other])
+        if (other > offset && kept[offset] && !kept[other])
+          bng_log::error($sformatf("%s: a clearing write keeps the event at %0d cycles but not at %0d", what,
+                                   offset, other));
+    foreach (visible[offset])
       foreach (kept[other])
         if ((visible[offset] && other < offset && kept[other]) || (kept[offset] && visible[other] && other > offset))
-          bng_log::error($sformatf("beats at %0d and %0d cycles are seen out of order", offset, other));
-    if (lost.size() != 1)
-      bng_log::error($sformatf("%0d beat offsets (%p) are seen neither by a read nor by a clearing write, expected one: the increment of the setup cycle",
-                               lost.size(), lost));
+          bng_log::error($sformatf("%s: events at %0d and %0d cycles are seen out of order", what, offset, other));
+
+    if (lost.size() != 1) begin
+      bng_log::error($sformatf("%s: %0d event offsets (%p) are seen neither by a read nor by a clearing write, expected one, the update in the setup cycle",
+                               what, lost.size(), lost));
+      return;
+    end
+    if (!visible.exists(lost[0] - 1) || !visible[lost[0] - 1] || !kept.exists(lost[0] + 1) || !kept[lost[0] + 1])
+      bng_log::error($sformatf("%s: the sweep did not cover the cycles around offset %0d", what, lost[0]));
     else
-      bng_log::note($sformatf("counter_clear: the beat %0d cycles from the access phase lands in the setup cycle, earlier ones are read, later ones kept",
-                              lost[0]));
-    if (visible.size() < 3 || lost.size() > 0 && (!visible.exists(lost[0] - 1) || !kept.exists(lost[0] + 1)))
-      bng_log::error("the sweep did not cover the cycles around the access");
+      bng_log::note($sformatf("%s: an event at %0d (%s) updates in the setup cycle, earlier ones are read, later ones kept",
+                              what, lost[0], unit));
+  endfunction
+
+  // ==========================================================================
+  // Counter clear in the cycle of an increment
+  // ==========================================================================
+
+  // One dropped beat, and then one first beat that discards an unfinished
+  // fill, is placed at a range of cycles around an APB access to its
+  // counter
+  task automatic t_counter_clear();
+    bit visible[int];
+    bit kept[int];
+    longint unsigned taken;
+
+    clear_sweep(BNG_REG_CNT_DROPPED, 1'b0, visible, kept);
+    judge("CNT_DROPPED", visible, kept);
+    apb.write(BNG_REG_CNT_DROPPED, 0);
+
+    // A first beat without TLAST leaves a fill open for the next one to discard
+    visible.delete();
+    kept.delete();
+    timed_beat(env.pvif.cycle + 2, 1'b1, 1'b0, 1'b0, taken);
+    clear_sweep(BNG_REG_CNT_ABANDONED, 1'b1, visible, kept);
+    judge("CNT_ABANDONED", visible, kept);
+
+    // A one-beat fill closes the last one, and the buffer is let go
+    apb.write(BNG_REG_CNT_ABANDONED, 0);
+    timed_beat(env.pvif.cycle + 2, 1'b1, 1'b0, 1'b1, taken);
+    env.cycles(10);
+    apb.expect_read(BNG_REG_CNT_ABANDONED, 1);
+    apb.expect_read(BNG_REG_FILL_LEN0, 8);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
+    apb.write(BNG_REG_CNT_ABANDONED, 0);
+    apb.write(BNG_REG_CNT_DROPPED, 0);
+    apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS | BNG_STATUS_FILL_DONE0);
+
+    t_counter_replay();
+  endtask
+
+  // Each trial clears the counter, then places one access phase and one beat
+  // offset cycles from it, and reads the count that is left
+  task automatic clear_sweep(int unsigned counter, bit first_beat, ref bit visible[int], ref bit kept[int]);
+    string what = counter == BNG_REG_CNT_DROPPED ? "CNT_DROPPED" : "CNT_ABANDONED";
+    for (int offset = -8; offset <= 4; offset++) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned access;
+        longint unsigned taken;
+        int unsigned rdata;
+        int unsigned value;
+        bit error;
+        apb.write(counter, 0);
+        env.cycles(10);
+        access = env.pvif.cycle + 12;
+        fork
+          timed_access(pass == 1, counter, rng.next32(), access, rdata, error);
+          timed_beat(access + longint'(offset), first_beat, 1'b0, 1'b0, taken);
+        join
+        env.cycles(10);
+        apb.read(counter, value);
+        if (error || value > 1 || pass == 0 && rdata > 1)
+          bng_log::error($sformatf("%s: one beat gives PSLVERR %0d, read %0d, count %0d", what, error, rdata,
+                                   value));
+        if (pass == 1) record_outcome(what, kept, int'(taken - access), value == 1);
+        else record_outcome(what, visible, int'(taken - access), rdata == 1);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Interrupt status clear in the cycle of an event
+  // ==========================================================================
+
+  // Each W1C bit is cleared by a write of 1 in a range of cycles around its
+  // event, and read in the same range: a dropped beat, a beat past the
+  // store, and the write response, with an error, of an end record
+  task automatic t_irq_clear();
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    irq_dropped();
+    irq_overflow();
+    irq_responses();
+  endtask
+
+  // The bit after a trial, with irq_o following the enabled bits
+  task automatic irq_after(int unsigned bit_mask, string what, output bit value);
+    int unsigned status;
+    int unsigned enabled;
+    env.cycles(10);
+    apb.read(BNG_REG_IRQ_STATUS, status);
+    apb.read(BNG_REG_IRQ_ENABLE, enabled);
+    value = (status & bit_mask) != 0;
+    if (env.pvif.irq !== ((status & enabled) != 0))
+      bng_log::error($sformatf("IRQ_STATUS %02h under IRQ_ENABLE %02h, irq_o is %b after the %s trial", status,
+                               enabled, env.pvif.irq, what));
+  endtask
+
+  task automatic irq_dropped();
+    bit visible[int];
+    bit kept[int];
+    apb.write(BNG_REG_IRQ_ENABLE, BNG_IRQ_DROPPED);
+    for (int offset = -8; offset <= 4; offset++) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned access;
+        longint unsigned taken;
+        int unsigned rdata;
+        bit error;
+        bit value;
+        apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_DROPPED);
+        env.cycles(10);
+        access = env.pvif.cycle + 12;
+        fork
+          timed_access(pass == 1, BNG_REG_IRQ_STATUS, BNG_IRQ_DROPPED, access, rdata, error);
+          timed_beat(access + longint'(offset), 1'b0, 1'b0, 1'b0, taken);
+        join
+        irq_after(BNG_IRQ_DROPPED, "DROPPED", value);
+        if (pass == 1) record_outcome("IRQ_STATUS.DROPPED", kept, int'(taken - access), value);
+        else record_outcome("IRQ_STATUS.DROPPED", visible, int'(taken - access), (rdata & BNG_IRQ_DROPPED) != 0);
+      end
+    end
+    judge("IRQ_STATUS.DROPPED", visible, kept);
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_DROPPED);
+    apb.write(BNG_REG_IRQ_ENABLE, 0);
     apb.write(BNG_REG_CNT_DROPPED, 0);
   endtask
 
-  // One access phase at a fixed cycle and one unmarked beat offered
-  // offset cycles from it. Returns the cycle the beat was accepted, from
-  // the access phase, and for a read whether the count had reached 1.
-  task automatic beat_around_access(bit write, int offset, output int accepted, output bit seen);
-    virtual bng_apb_if pvif = env.pvif;
-    virtual bng_stream_if svif = env.svif;
-    longint unsigned access_cycle;
-    longint unsigned beat_cycle;
-    int unsigned rdata;
-    if (!env.source.idle()) $fatal(1, "counter_clear: the stream source is busy");
+  // A fill of exactly the store, then one more beat with TLAST
+  task automatic irq_overflow();
+    bit visible[int];
+    bit kept[int];
+    int trial = 0;
+    apb.write(BNG_REG_IRQ_ENABLE, BNG_IRQ_OVERFLOW);
+    for (int offset = -7; offset <= 3; offset++) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned access;
+        longint unsigned taken;
+        int unsigned rdata;
+        int buffer = trial % 2;
+        bit error;
+        bit value;
+        stream_block(STORE_LLRS / 8, 1'(buffer));
+        access = env.pvif.cycle + 12;
+        fork
+          timed_access(pass == 1, BNG_REG_IRQ_STATUS, BNG_IRQ_OVERFLOW, access, rdata, error);
+          timed_beat(access + longint'(offset), 1'b0, 1'(buffer), 1'b1, taken);
+        join
+        irq_after(BNG_IRQ_OVERFLOW, "OVERFLOW", value);
+        if (pass == 1) record_outcome("IRQ_STATUS.OVERFLOW", kept, int'(taken - access), value);
+        else record_outcome("IRQ_STATUS.OVERFLOW", visible, int'(taken - access), (rdata & BNG_IRQ_OVERFLOW) != 0);
 
-    apb.lock.get();
-    @(negedge pvif.clk_i);
+        apb.expect_read(buffer == 0 ? BNG_REG_FILL_LEN0 : BNG_REG_FILL_LEN1, STORE_LLRS);
+        apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OVERFLOW);
+        apb.write(BNG_REG_CTRL, buffer == 0 ? BNG_CTRL_DISCARD0 : BNG_CTRL_DISCARD1);
+        trial++;
+      end
+    end
+    judge("IRQ_STATUS.OVERFLOW", visible, kept);
+    apb.write(BNG_REG_IRQ_ENABLE, 0);
+    apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS | BNG_STATUS_FILL_DONE0 | BNG_STATUS_FILL_DONE1);
+  endtask
+
+  // A GO with REUSE and no candidate (ue) or no CCE (scan) writes only its
+  // end record. Ready channels and an immediate response make the time
+  // from the GO to the response the same in every trial.
+  task automatic irq_responses();
+    bit visible_done[int];
+    bit kept_done[int];
+    bit visible_error[int];
+    bit kept_error[int];
+    int latency;
+    longint unsigned go_access;
+    longint unsigned response;
+    quiet_memory();
+    setup_ring_build(64, 0, BNG_IRQ_OCC_DONE | BNG_IRQ_ERROR);
     fork
-      begin
-        repeat (8) @(negedge pvif.clk_i);
-        pvif.psel = 1'b1;
-        pvif.penable = 1'b0;
-        pvif.pwrite = write;
-        pvif.paddr = 12'(BNG_REG_CNT_DROPPED);
-        pvif.pwdata = rng.next32();
-        pvif.pstrb = write ? 4'hF : 4'h0;
-        @(negedge pvif.clk_i);
-        pvif.penable = 1'b1;
-        access_cycle = pvif.cycle;
-        #(SettlePs);
-        if (pvif.pready !== 1'b1 || pvif.pslverr !== 1'b0)
-          bng_log::error("CNT_DROPPED access without PREADY or with PSLVERR");
-        rdata = pvif.prdata;
-        @(negedge pvif.clk_i);
-        pvif.psel = 1'b0;
-        pvif.penable = 1'b0;
-      end
-      begin
-        repeat (9 + offset) @(negedge pvif.clk_i);
-        svif.tvalid = 1'b1;
-        svif.tuser = 2'b00;
-        svif.tlast = 1'b0;
-        svif.tdata = {rng.next32(), rng.next32()};
-        svif.tkeep = 8'hFF;
-        forever begin
-          #(SettlePs);
-          if (svif.tready === 1'b1) break;
-          @(negedge svif.clk_i);
+      watch_responses();
+    join_none
+
+    env.memory.inject[env.memory.committed] = 2'b10;
+    go_end_only(0, go_access);
+    wait_response(1, "calibration", response);
+    latency = int'(response - go_access);
+    env.cycles(10);
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OCC_DONE | BNG_IRQ_ERROR);
+    drain_build();
+    bng_log::note($sformatf("irq_clear: the end record's write response comes %0d cycles after the GO access phase",
+                            latency));
+
+    for (int offset = -8; offset <= 4; offset++) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned access;
+        int unsigned rdata;
+        int prior = responses.size();
+        bit error;
+        bit done;
+        bit failed;
+        int seen;
+        env.memory.inject[env.memory.committed] = 2'b10;
+        go_end_only(0, go_access);
+        access = go_access + longint'(latency) - longint'(offset);
+        if (access < go_access + 3) access = go_access + 3;
+        timed_access(pass == 1, BNG_REG_IRQ_STATUS, BNG_IRQ_OCC_DONE | BNG_IRQ_ERROR, access, rdata, error);
+        wait_response(prior + 1, "trial", response);
+        seen = int'(response - access);
+        irq_after(BNG_IRQ_OCC_DONE, "OCC_DONE", done);
+        irq_after(BNG_IRQ_ERROR, "ERROR", failed);
+        if (pass == 1) begin
+          record_outcome("IRQ_STATUS.OCC_DONE", kept_done, seen, done);
+          record_outcome("IRQ_STATUS.ERROR", kept_error, seen, failed);
+        end else begin
+          record_outcome("IRQ_STATUS.OCC_DONE", visible_done, seen, (rdata & BNG_IRQ_OCC_DONE) != 0);
+          record_outcome("IRQ_STATUS.ERROR", visible_error, seen, (rdata & BNG_IRQ_ERROR) != 0);
         end
-        beat_cycle = pvif.cycle;
-        @(negedge svif.clk_i);
-        svif.tvalid = 1'b0;
+        apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OCC_DONE | BNG_IRQ_ERROR);
+        drain_build();
       end
-    join
-    apb.lock.put();
-    accepted = int'(beat_cycle - access_cycle);
-    seen = !write && rdata == 1;
-    if (!write && rdata > 1) bng_log::error($sformatf("CNT_DROPPED reads %0d with one beat", rdata));
+    end
+    judge("IRQ_STATUS.OCC_DONE", visible_done, kept_done);
+    judge("IRQ_STATUS.ERROR", visible_error, kept_error);
+    apb.write(BNG_REG_IRQ_ENABLE, 0);
+  endtask
+
+  // ==========================================================================
+  // Occasions that write only an end record
+  // ==========================================================================
+
+  // Every channel ready and the response at once
+  function void quiet_memory();
+    env.memory.aw_ready_percent = 100;
+    env.memory.w_ready_percent = 100;
+    env.memory.b_delay_max = 0;
+  endfunction
+
+  task automatic setup_ring_build(int unsigned size, int unsigned level, int unsigned irq_enable);
+    if (scan_build) begin
+      sfw.identify(1'b1);
+      sfw.setup_ring(RingBase, size, level, irq_enable);
+    end else begin
+      fw.identify();
+      fw.setup_ring(RingBase, size, level, irq_enable);
+    end
+  endtask
+
+  task automatic drain_build();
+    if (scan_build) sfw.drain();
+    else fw.drain(0);
+  endtask
+
+  // The live registers hold their reset values: no candidate, no CCE
+  task automatic go_end_only(int buffer, output longint unsigned access);
+    if (scan_build) begin
+      bng_scan_cfg cfg = new();
+      bng_scan_expect occ = new(sfw.occasion + 1, buffer, cfg, null, 0, BNG_END_REUSED);
+      occ.predict();
+      sfw.expected.push_back(occ);
+      sfw.occasion = (sfw.occasion + 1) % 65536;
+    end else begin
+      bng_occ_cfg cfg = new();
+      bng_expect occ = new(fw.occasion + 1, buffer, cfg, null, 0, BNG_END_REUSED);
+      occ.predict();
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+    end
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_GO, (buffer & BNG_GO_BUFFER_MASK) | BNG_GO_REUSE, access);
+  endtask
+
+  // Cycle of write response number count, counted from the start of the watch
+  task automatic wait_response(int count, string what, output longint unsigned cycle);
+    longint unsigned limit = env.pvif.cycle + 5000;
+    while (responses.size() < count) begin
+      if (env.pvif.cycle > limit) $fatal(1, "%s: write response %0d not seen", what, count);
+      @(negedge env.pvif.clk_i);
+    end
+    cycle = responses[count-1];
+  endtask
+
+  // ==========================================================================
+  // Read pointer against a write response
+  // ==========================================================================
+
+  // A four-slot ring is full and one end record waits. RING_RD moved by one
+  // lets that record be written, and a second access is placed around its
+  // write response: a read of RING_WR, a write that moves RING_RD on by two
+  // more, a write of RING_RD to the slot after the new record, which is
+  // legal only once RING_WR has moved at the end of the setup phase, and a
+  // write of 1 to every IRQ_STATUS bit while the WATERMARK level rises.
+  localparam int RaceSlots = 4;
+
+  int unsigned race_rd;
+  int unsigned race_checked;
+
+  typedef enum int {
+    RACE_READ,
+    RACE_MOVE,
+    RACE_CATCH,
+    RACE_CLEAR
+  } race_e;
+
+  task automatic t_ring_race();
+    bit visible[int];
+    bit accepted[int];
+    int latency = -1;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(RaceSlots, RaceSlots, 0);
+    race_rd = 0;
+    race_checked = 0;
+    fork
+      watch_responses();
+    join_none
+
+    for (int op = RACE_READ; op <= RACE_CLEAR; op++) begin
+      for (int offset = -8; offset <= 4; offset++) begin
+        int seen;
+        race_trial(race_e'(op), offset, latency, seen, visible, accepted);
+      end
+    end
+    judge_catch(visible, accepted);
+    ring_move();
+  endtask
+
+  function int unsigned ring_next(int unsigned pointer, int steps = 1);
+    for (int k = 0; k < steps; k++) pointer = scan_build ? sfw.next(pointer) : fw.next(pointer);
+    return pointer;
+  endfunction
+
+  function int unread(int unsigned wr, int unsigned rd);
+    int count = int'(wr & BNG_RING_IDX_MASK) - int'(rd & BNG_RING_IDX_MASK);
+    if ((wr & BNG_RING_WRAP) != (rd & BNG_RING_WRAP)) count += RaceSlots;
+    return count;
+  endfunction
+
+  // Records up to RING_WR go to the scoreboard in order
+  task automatic race_check_records(int unsigned wr);
+    while ((race_checked & BNG_RING_PTR_MASK) != (wr & BNG_RING_PTR_MASK)) begin
+      int unsigned addr = RingBase + BNG_RECORD_BYTES * (race_checked & BNG_RING_IDX_MASK);
+      record_t record = env.memory.read_record(addr);
+      if (scan_build) sfw.check_record(record);
+      else fw.check_record(record, addr);
+      race_checked = ring_next(race_checked);
+    end
+  endtask
+
+  // RING_WR, RING_RD, RING_FULL and WATERMARK agree with each other
+  task automatic race_state(string what, output int unsigned wr, output int unsigned rd);
+    int unsigned status;
+    int unsigned pending;
+    int count;
+    apb.read(BNG_REG_RING_WR, wr);
+    apb.read(BNG_REG_RING_RD, rd);
+    apb.read(BNG_REG_STATUS, status);
+    apb.read(BNG_REG_IRQ_STATUS, pending);
+    count = unread(wr, rd);
+    if (count < 0 || count > RaceSlots || ((status & BNG_STATUS_RING_FULL) != 0) != (count == RaceSlots) ||
+        ((pending & BNG_IRQ_WATERMARK) != 0) != (count >= RaceSlots))
+      bng_log::error($sformatf("%s: RING_WR %05h, RING_RD %05h, STATUS %08h, IRQ_STATUS %08h disagree", what, wr,
+                               rd, status, pending));
+  endtask
+
+  // Fills the ring with end records, then leaves one more waiting
+  task automatic race_fill();
+    int unsigned wr;
+    int unsigned rd;
+    longint unsigned go_access;
+    race_state("before the fill", wr, rd);
+    while (unread(wr, rd) < RaceSlots) begin
+      int prior = responses.size();
+      longint unsigned unused;
+      go_end_only(0, go_access);
+      wait_response(prior + 1, "ring fill", unused);
+      env.cycles(4);
+      race_state("during the fill", wr, rd);
+    end
+    race_check_records(wr);
+    go_end_only(0, go_access);
+    env.cycles(60);
+    race_state("with a record waiting", wr, rd);
+    if (unread(wr, rd) != RaceSlots) bng_log::error("ring_race: the waiting record was written into a full ring");
+  endtask
+
+  task automatic race_trial(race_e op, int offset, ref int latency, output int seen, ref bit visible[int],
+                            ref bit accepted[int]);
+    string names[4] = '{"read of RING_WR", "RING_RD write", "RING_RD write to the new RING_WR",
+                        "IRQ_STATUS write"};
+    int unsigned wr;
+    int unsigned rd;
+    int unsigned rdata;
+    int unsigned data;
+    int unsigned addr;
+    longint unsigned first;
+    longint unsigned access;
+    longint unsigned response;
+    int prior;
+    bit error;
+    string what;
+
+    race_fill();
+    race_state("at the trial", wr, rd);
+    what = $sformatf("ring_race: %s", names[op]);
+    prior = responses.size();
+
+    // Free one slot, and place the second access
+    first = env.pvif.cycle + 2;
+    timed_write(BNG_REG_RING_RD, ring_next(rd), first);
+    if (latency < 0) begin
+      wait_response(prior + 1, "ring calibration", response);
+      latency = int'(response - first);
+      bng_log::note($sformatf("ring_race: the waiting record's write response comes %0d cycles after the RING_RD access phase",
+                              latency));
+      env.cycles(20);
+      race_check_records(ring_next(wr));
+      race_fill();
+      race_state("at the trial", wr, rd);
+      prior = responses.size();
+      first = env.pvif.cycle + 2;
+      timed_write(BNG_REG_RING_RD, ring_next(rd), first);
+    end
+    access = first + longint'(latency) - longint'(offset);
+    if (access < first + 3) access = first + 3;
+
+    case (op)
+      RACE_READ: begin
+        addr = BNG_REG_RING_WR;
+        data = 0;
+      end
+      RACE_MOVE: begin
+        addr = BNG_REG_RING_RD;
+        data = ring_next(rd, 3);
+      end
+      RACE_CATCH: begin
+        addr = BNG_REG_RING_RD;
+        data = ring_next(wr);
+      end
+      default: begin
+        addr = BNG_REG_IRQ_STATUS;
+        data = BNG_IRQ_ALL;
+      end
+    endcase
+    timed_access(op != RACE_READ, addr, data, access, rdata, error);
+    wait_response(prior + 1, what, response);
+    seen = int'(response - access);
+    env.cycles(20);
+
+    // Both take effect, and the unread count uses the new values
+    begin
+      int unsigned wr_after;
+      int unsigned rd_after;
+      int unsigned wr_new = ring_next(wr);
+      race_state(what, wr_after, rd_after);
+      if (wr_after != wr_new)
+        bng_log::error($sformatf("%s at %0d cycles: RING_WR %05h, expected %05h", what, seen, wr_after, wr_new));
+      case (op)
+        RACE_READ: begin
+          if (error || rdata != wr && rdata != wr_new)
+            bng_log::error($sformatf("%s at %0d cycles: %05h, PSLVERR %0d", what, seen, rdata, error));
+          record_outcome(what, visible, seen, rdata == wr_new);
+          if (rd_after != ring_next(rd)) bng_log::error($sformatf("%s: RING_RD %05h", what, rd_after));
+        end
+        RACE_MOVE: begin
+          if (error || rd_after != data)
+            bng_log::error($sformatf("%s at %0d cycles: RING_RD %05h, expected %05h, PSLVERR %0d", what, seen,
+                                     rd_after, data, error));
+        end
+        RACE_CATCH: begin
+          record_outcome(what, accepted, seen, !error);
+          if (rd_after != (error ? ring_next(rd) : data))
+            bng_log::error($sformatf("%s at %0d cycles: RING_RD %05h after PSLVERR %0d", what, seen, rd_after,
+                                     error));
+        end
+        default: begin
+          if (error) bng_log::error($sformatf("%s: PSLVERR", what));
+          if (rd_after != ring_next(rd)) bng_log::error($sformatf("%s: RING_RD %05h", what, rd_after));
+        end
+      endcase
+      race_check_records(wr_after);
+    end
+  endtask
+
+  // The RING_RD check uses RING_WR as a read in the same access phase
+  // would return it
+  function void judge_catch(bit visible[int], bit accepted[int]);
+    int both = 0;
+    bit moved = 1'b0;
+    bit stayed = 1'b0;
+    foreach (accepted[offset]) begin
+      if (!visible.exists(offset)) continue;
+      both++;
+      moved |= visible[offset];
+      stayed |= !visible[offset];
+      if (accepted[offset] != visible[offset])
+        bng_log::error($sformatf("ring_race: a write response %0d cycles from the access phase is %s a read of RING_WR but %s the RING_RD check",
+                                 offset, visible[offset] ? "seen by" : "not seen by",
+                                 accepted[offset] ? "passes" : "fails"));
+    end
+    if (both < 3 || !moved || !stayed)
+      bng_log::error($sformatf("ring_race: %0d offsets of both kinds, RING_WR moved %0d, stayed %0d: the sweep missed the response",
+                               both, moved, stayed));
+    else
+      bng_log::note($sformatf("ring_race: %0d response offsets seen by a read and by the RING_RD check alike", both));
+  endfunction
+
+  // ==========================================================================
+  // Counter clear in the cycle of a result or an end record
+  // ==========================================================================
+
+  // The DMA takes a core result or an end record at a cycle no port shows,
+  // so each trial replays the same occasion from an idle block and places
+  // the access t cycles after the GO that starts it. With ready channels
+  // and an immediate response the occasion runs the same cycles every time,
+  // which the trials check on the last write response, and the sweep over
+  // t then meets the update in the cycle of the access. Outcomes are
+  // recorded against -t, the offset of the GO from the access.
+  typedef enum int {
+    REPLAY_DETECT,
+    REPLAY_EARLY,
+    REPLAY_CANCEL
+  } replay_e;
+
+  bng_occ_cfg  replay_cfg;
+  bng_scan_cfg replay_scan_cfg;
+  bng_image    replay_images[2];
+  int          replay_fill[2];
+  int          replay_delay;
+
+  task automatic t_counter_replay();
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+    fork
+      watch_responses();
+    join_none
+    replay_setup();
+
+    replay_sweep(REPLAY_DETECT, BNG_REG_CNT_DECODES, "CNT_DECODES");
+    replay_sweep(REPLAY_DETECT, BNG_REG_CNT_DETECTIONS, "CNT_DETECTIONS");
+    replay_sweep(REPLAY_EARLY, BNG_REG_CNT_EARLY, "CNT_EARLY");
+    replay_sweep(REPLAY_CANCEL, BNG_REG_CNT_SKIPPED, "CNT_SKIPPED");
+    for (int k = 0; k < 6; k++) apb.write(BNG_REG_CNT_DECODES + 4 * k, 0);
+  endtask
+
+  // One candidate (ue) or one position (scan) at AL 4: buffer 0 holds a
+  // codeword for it, buffer 1 noise on which the model ends the decode early
+  task automatic replay_setup();
+    bng_fill request;
+    bit found = 1'b0;
+    if (scan_build) begin
+      replay_scan_cfg = new();
+      replay_scan_cfg.n_cce = 4;
+      replay_scan_cfg.sizes = '{40, 60, 100, 140};
+      replay_scan_cfg.al_mask = 'b00100;
+      replay_scan_cfg.size_mask = 'b0001;
+      replay_scan_cfg.write_to(apb);
+    end else begin
+      replay_cfg = new();
+      replay_cfg.n_cce = 4;
+      replay_cfg.sizes = '{40, 60, 100, 140};
+      replay_cfg.set_rnti(0, RntiUe);
+      replay_cfg.set_cand(0, 0, 2, 'b0001);
+      replay_cfg.write_to(apb);
+    end
+
+    for (int attempt = 0; attempt < 50 && !found; attempt++) begin
+      int detections;
+      int early;
+      foreach (replay_images[b]) begin
+        replay_images[b] = new(4 * CCE_LLRS_RESET);
+        replay_images[b].noise(rng, b == 0 ? 8 : 31);
+        replay_fill[b] = replay_images[b].llr.size();
+      end
+      if (!replay_images[0].place(0, 40, 4 * CCE_LLRS_RESET, RntiUe, 1200 + attempt, 0.0, JobNoiseless))
+        continue;
+      replay_predict(0, detections, early);
+      if (detections != 1 || early != 0) continue;
+      replay_predict(1, detections, early);
+      found = detections == 0 && early == 1;
+    end
+    if (!found) $fatal(1, "counter_clear: no pair of images gives one detection and one early decode");
+
+    // Both fills are searched once, so that a GO without REUSE waits
+    foreach (replay_images[b]) begin
+      longint unsigned unused;
+      int records;
+      int skipped;
+      int prior = responses.size();
+      env.fill_wait(b, replay_images[b], request);
+      replay_go(b, 1'b0, unused, records, skipped);
+      wait_response(prior + records, "counter replay set-up", unused);
+      env.cycles(10);
+      drain_build();
+    end
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_VALID0 | BNG_STATUS_VALID1 | BNG_STATUS_BUSY | BNG_STATUS_PENDING);
+  endtask
+
+  task automatic replay_predict(int buffer, output int detections, output int early);
+    if (scan_build) begin
+      bng_scan_expect probe = new(0, buffer, replay_scan_cfg, replay_images[buffer], replay_fill[buffer], 0);
+      probe.predict();
+      detections = probe.predicted_detections();
+      early = probe.predicted_early();
+    end else begin
+      bng_expect probe = new(0, buffer, replay_cfg, replay_images[buffer], replay_fill[buffer], 0);
+      probe.predict();
+      detections = probe.predicted_detections();
+      early = ue_early(probe);
+    end
+  endtask
+
+  // A GO as firmware writes it, with its predicted records queued
+  task automatic replay_go(int buffer, bit reuse, output longint unsigned access, output int records,
+                           output int skipped);
+    if (scan_build) begin
+      bng_scan_expect occ = new(sfw.occasion + 1, buffer, replay_scan_cfg, replay_images[buffer],
+                                replay_fill[buffer], reuse ? BNG_END_REUSED : 0);
+      occ.predict();
+      sfw.expected.push_back(occ);
+      sfw.occasion = (sfw.occasion + 1) % 65536;
+      records = occ.predicted_detections() + 1;
+      skipped = occ.positions.size();
+    end else begin
+      bng_expect occ = new(fw.occasion + 1, buffer, replay_cfg, replay_images[buffer], replay_fill[buffer],
+                           reuse ? BNG_END_REUSED : 0);
+      occ.predict();
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+      records = occ.predicted_detections() + 1;
+      skipped = ue_jobs(replay_cfg);
+    end
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_GO, (buffer & BNG_GO_BUFFER_MASK) | (reuse ? BNG_GO_REUSE : 0), access);
+  endtask
+
+  // The newest GO waits for a fill and is cancelled
+  function void replay_cancel_last();
+    if (scan_build) sfw.expected[$].cancel();
+    else fw.expected[$].cancel();
+  endfunction
+
+  // DETECT and EARLY run one occasion. CANCEL runs the detecting occasion
+  // with two GOs for buffer 1 behind it. The second cancels the first, whose
+  // end record waits for the running occasion's, and a CTRL.ABORT cancels
+  // the second after the count has been read.
+  task automatic replay_trial(replay_e kind, int unsigned counter, bit write, int t, output bit outcome);
+    longint unsigned go_access;
+    longint unsigned unused;
+    longint unsigned last;
+    int unsigned rdata;
+    int unsigned value;
+    int records;
+    int increment = 1;
+    int skipped;
+    int prior;
+    bit error;
+
+    apb.write(counter, 0);
+    env.cycles(10);
+    prior = responses.size();
+    replay_go(kind == REPLAY_EARLY ? 1 : 0, 1'b1, go_access, records, skipped);
+    if (kind == REPLAY_CANCEL) begin
+      int waiting;
+      replay_go(1, 1'b0, unused, waiting, skipped);
+      replay_go(1, 1'b0, unused, waiting, skipped);
+      if (scan_build) begin
+        sfw.expected[sfw.expected.size()-2].cancel();
+        increment = sfw.expected[sfw.expected.size()-2].predicted_skipped();
+      end else begin
+        fw.expected[fw.expected.size()-2].cancel();
+        increment = ue_jobs(replay_cfg);
+      end
+      records++;
+    end
+    if (go_access + longint'(t) < env.pvif.cycle + 2 || t < 3)
+      bng_log::error($sformatf("counter_clear: an access %0d cycles after the GO cannot be placed", t));
+    timed_access(write, counter, rng.next32(), go_access + longint'(t), rdata, error);
+    wait_response(prior + records, "counter replay", last);
+    if (replay_delay < 0) replay_delay = int'(last - go_access);
+    else if (int'(last - go_access) != replay_delay)
+      bng_log::error($sformatf("counter_clear: the replayed occasion's last write response comes %0d cycles after its GO, before %0d",
+                               int'(last - go_access), replay_delay));
+    env.cycles(10);
+    apb.read(counter, value);
+    if (error || value != 0 && value != increment || !write && rdata != 0 && rdata != increment)
+      bng_log::error($sformatf("counter_clear: counter %03h with one update of %0d reads %0d after the trial, %0d in it, PSLVERR %0d",
+                               counter, increment, value, rdata, error));
+    outcome = write ? value == increment : rdata == increment;
+
+    if (kind == REPLAY_CANCEL) begin
+      prior = responses.size();
+      apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
+      replay_cancel_last();
+      wait_response(prior + 1, "counter replay abort", unused);
+      env.cycles(10);
+    end
+    drain_build();
+  endtask
+
+  // The first t that a read sees is found by bisection, and the sweep runs
+  // on both sides of it
+  task automatic replay_sweep(replay_e kind, int unsigned counter, string what);
+    bit visible[int];
+    bit kept[int];
+    bit outcome;
+    int low = kind == REPLAY_CANCEL ? 12 : 3;
+    int high;
+    string name = what;
+
+    replay_delay = -1;
+    replay_trial(kind, counter, 1'b0, low, outcome);
+    if (outcome) begin
+      bng_log::error($sformatf("%s: the update comes too soon after the GO for the sweep", what));
+      return;
+    end
+    record_outcome(name, visible, -low, outcome);
+    high = replay_delay + 2;
+    replay_trial(kind, counter, 1'b0, high, outcome);
+    record_outcome(name, visible, -high, outcome);
+    if (!outcome) begin
+      bng_log::error($sformatf("%s: a read after the last write response does not see the update", what));
+      return;
+    end
+    while (high - low > 1) begin
+      int middle = (low + high) / 2;
+      replay_trial(kind, counter, 1'b0, middle, outcome);
+      record_outcome(name, visible, -middle, outcome);
+      if (outcome) high = middle;
+      else low = middle;
+    end
+
+    for (int t = high - 4; t <= high + 3; t++) begin
+      if (t < (kind == REPLAY_CANCEL ? 12 : 3)) continue;
+      for (int pass = 0; pass < 2; pass++) begin
+        replay_trial(kind, counter, pass == 1, t, outcome);
+        if (pass == 1) record_outcome(name, kept, -t, outcome);
+        else record_outcome(name, visible, -t, outcome);
+      end
+    end
+    bng_log::note($sformatf("%s: a read %0d cycles after the GO is the first to see the update", what, high));
+    judge(name, visible, kept, "minus the cycles from the GO to the access");
+  endtask
+
+  // ==========================================================================
+  // CTRL requests against events of the occasion flow
+  // ==========================================================================
+
+  // A CTRL or GO write acts in the cycle after its access phase. The test
+  // places DISCARD1 around the TLAST of a fill, HALT around the start of a
+  // burst and ABORT around the start of a pending occasion, each at every
+  // cycle from the port event, and sweeps ABORT over the last job hand-off
+  // of a replayed occasion, which no port shows.
+  task automatic t_ctrl_race();
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+    fork
+      watch_responses();
+      watch_bursts();
+    join_none
+
+    discard_tlast();
+    abort_start();
+    handoff_setup();
+    halt_burst();
+    abort_handoff();
+  endtask
+
+  longint unsigned burst_starts[$];
+
+  // First cycle of each AWVALID
+  task automatic watch_bursts();
+    bit previous = 1'b0;
+    forever begin
+      @(negedge env.avif.clk_i);
+      #(SettlePs + 1);
+      if (env.avif.rst_ni && env.avif.awvalid === 1'b1 && !previous) burst_starts.push_back(env.pvif.cycle);
+      previous = env.avif.rst_ni && env.avif.awvalid === 1'b1;
+    end
+  endtask
+
+  // The discard acts in the cycle after its access phase. A TLAST accepted
+  // in that cycle or later finds the buffer filling, so the buffer stays
+  // valid. An earlier TLAST has made it valid and the discard clears it.
+  task automatic discard_tlast();
+    for (int offset = -6; offset <= 4; offset++) begin
+      longint unsigned access;
+      longint unsigned taken;
+      int unsigned status;
+      bit valid;
+      bit expected;
+      stream_block(4, 1'b1);
+      access = env.pvif.cycle + 12;
+      fork
+        timed_write(BNG_REG_CTRL, BNG_CTRL_DISCARD1, access);
+        timed_beat(access + longint'(offset), 1'b0, 1'b1, 1'b1, taken);
+      join
+      env.cycles(10);
+      apb.read(BNG_REG_STATUS, status);
+      valid = (status & BNG_STATUS_VALID1) != 0;
+      expected = int'(taken - access) >= 1;
+      if (valid != expected || (status & (BNG_STATUS_FILLING1 | BNG_STATUS_FILL_DONE1)) != BNG_STATUS_FILL_DONE1)
+        bng_log::error($sformatf("ctrl_race: TLAST %0d cycles after a DISCARD1 access phase leaves STATUS %08h, VALID1 expected %0d",
+                                 int'(taken - access), status, expected));
+      apb.expect_read(BNG_REG_FILL_LEN1, 40);
+      if (valid) apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+      apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_VALID1 | BNG_STATUS_FILLING1);
+    end
+    bng_log::note("ctrl_race: DISCARD1 against TLAST at offsets -6 to 4 done");
+  endtask
+
+  // HALT takes effect at the edge that completes its write. A record taken
+  // in the access cycle still raises AWVALID two cycles later, and no burst
+  // rises after that.
+  // The replayed occasion of the hand-off sweep writes its first record at
+  // the same cycle after the GO every time.
+  task automatic halt_burst();
+    int natural;
+    int held = 0;
+    int started = 0;
+    int starts = burst_starts.size();
+
+    handoff_jobs(1);
+    handoff_go(1'b1);
+    handoff_wait("HALT calibration");
+    if (burst_starts.size() == starts) $fatal(1, "ctrl_race: the replayed occasion writes no record");
+    natural = int'(burst_starts[starts] - handoff_go_access);
+
+    for (int t = natural - 6; t <= natural + 2; t++) begin
+      longint unsigned access;
+      longint unsigned cleared;
+      bit expect_start;
+      bit seen_start = 1'b0;
+      bit late_start = 1'b0;
+      int unsigned status;
+      bit error;
+      bit halted_early;
+      starts = burst_starts.size();
+      handoff_go(1'b1);
+      access = handoff_go_access + longint'(t);
+      timed_write(BNG_REG_CTRL, BNG_CTRL_HALT, access);
+
+      // HALTED read at once by firmware that will reset the block next
+      timed_access(1'b0, BNG_REG_STATUS, 0, access + 2, status, error, 1'b1);
+      halted_early = (status & BNG_STATUS_HALTED) != 0;
+      env.cycles(natural + 40 - t);
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_HALTED | BNG_STATUS_AXI_IDLE,
+                      BNG_STATUS_HALTED | BNG_STATUS_AXI_IDLE);
+      cleared = env.pvif.cycle + 2;
+      timed_write(BNG_REG_CTRL, 0, cleared);
+      for (int k = starts; k < burst_starts.size(); k++) begin
+        if (burst_starts[k] <= access + 2) begin
+          seen_start = 1'b1;
+        end else if (burst_starts[k] <= cleared) begin
+          late_start = 1'b1;
+          bng_log::note($sformatf("ctrl_race: AWVALID rose %0d cycles after the HALT access phase", int'(burst_starts[k] - access)));
+          if (halted_early)
+            bng_log::error($sformatf("ctrl_race: STATUS read in the transfer after HALT gives HALTED, and AWVALID then rises %0d cycles after the HALT access phase",
+                                     int'(burst_starts[k] - access)));
+        end
+      end
+      expect_start = handoff_go_access + longint'(natural) <= access + 2;
+      if (seen_start && burst_starts[starts] != handoff_go_access + longint'(natural))
+        bng_log::error($sformatf("ctrl_race: the replayed occasion's first burst starts %0d cycles after its GO, before %0d",
+                                 int'(burst_starts[starts] - handoff_go_access), natural));
+      if (seen_start != expect_start || late_start)
+        bng_log::error($sformatf("ctrl_race: HALT %0d cycles after the GO, first burst due %0d cycles after it: burst started by the second cycle after the access phase %0d, later while halted %0d",
+                                 t, natural, seen_start, late_start));
+      if (seen_start) started++;
+      else held++;
+      handoff_wait("halted occasion");
+    end
+    if (started == 0 || held == 0)
+      bng_log::error($sformatf("ctrl_race: %0d bursts started and %0d held, the HALT sweep missed the burst", started,
+                               held));
+    bng_log::note($sformatf("ctrl_race: HALT against a burst due %0d cycles after the GO: %0d started, %0d held",
+                            natural, started, held));
+  endtask
+
+  // ==========================================================================
+  // ABORT against a pending start
+  // ==========================================================================
+
+  // A GO for buffer 1 waits for the fill in progress, and the TLAST that
+  // lets it start is placed around an access phase. A STATUS read there
+  // finds where PENDING falls, which places the start. An ABORT there must
+  // cancel the GO when it acts in or before the cycle of the start and
+  // find it started after that.
+  task automatic abort_start();
+    bit cleared[int];
+    bit cancelled[int];
+    int last_cleared = -100;
+    int first_cancelled = 100;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int offset = -8; offset <= 4; offset++) begin
+        longint unsigned access;
+        longint unsigned taken;
+        longint unsigned unused;
+        int unsigned rdata;
+        int unsigned status;
+        int prior = responses.size();
+        bit error;
+        bit valid;
+        stream_block(4, 1'b1);
+        go_end_only_wait(1);
+        access = env.pvif.cycle + 12;
+        fork
+          if (pass == 0) timed_access(1'b0, BNG_REG_STATUS, 0, access, rdata, error);
+          else timed_access(1'b1, BNG_REG_CTRL, BNG_CTRL_ABORT, access, rdata, error);
+          timed_beat(access + longint'(offset), 1'b0, 1'b1, 1'b1, taken);
+        join
+        wait_response(prior + 1, "abort against a start", unused);
+        env.cycles(10);
+        apb.read(BNG_REG_STATUS, status);
+        valid = (status & BNG_STATUS_VALID1) != 0;
+        if (pass == 0) begin
+          record_outcome("ctrl_race: STATUS.PENDING", cleared, int'(taken - access),
+                         (rdata & BNG_STATUS_PENDING) == 0);
+          if (valid) bng_log::error("ctrl_race: an occasion started on buffer 1 and left it valid");
+        end else begin
+          bit was_cancelled = last_end_cancelled();
+          record_outcome("ctrl_race: ABORT against a start", cancelled, int'(taken - access), was_cancelled);
+          if (was_cancelled != valid)
+            bng_log::error($sformatf("ctrl_race: ABORT with TLAST %0d cycles after it: CANCELLED %0d but VALID1 %0d",
+                                     int'(taken - access), was_cancelled, valid));
+        end
+        drain_build();
+        if (valid) apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+      end
+    end
+
+    foreach (cleared[offset]) if (cleared[offset] && offset > last_cleared) last_cleared = offset;
+    foreach (cancelled[offset]) if (cancelled[offset] && offset < first_cancelled) first_cancelled = offset;
+    foreach (cancelled[offset])
+      if (cancelled[offset] != (offset >= last_cleared + 3))
+        bng_log::error($sformatf("ctrl_race: ABORT with TLAST %0d cycles after it %s the GO, a read sees the start from TLAST %0d cycles after it",
+                                 offset, cancelled[offset] ? "cancels" : "does not cancel", last_cleared));
+    if (!cleared.exists(last_cleared + 1) || !cancelled.exists(last_cleared + 2) || !cancelled.exists(last_cleared + 3))
+      bng_log::error($sformatf("ctrl_race: the ABORT sweep did not cover the start (last read offset %0d)", last_cleared));
+    bng_log::note($sformatf("ctrl_race: a read sees the start up to TLAST %0d cycles after its access phase, ABORT cancels from %0d",
+                            last_cleared, first_cancelled));
+  endtask
+
+  // A GO for a buffer without a fill, which waits
+  task automatic go_end_only_wait(int buffer);
+    longint unsigned access;
+    if (scan_build) begin
+      bng_scan_cfg cfg = new();
+      bng_scan_expect occ = new(sfw.occasion + 1, buffer, cfg, null, 0, 0);
+      occ.predict();
+      sfw.expected.push_back(occ);
+      sfw.occasion = (sfw.occasion + 1) % 65536;
+    end else begin
+      bng_occ_cfg cfg = new();
+      bng_expect occ = new(fw.occasion + 1, buffer, cfg, null, 0, 0);
+      occ.predict();
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+    end
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_GO, buffer & BNG_GO_BUFFER_MASK, access);
+  endtask
+
+  // The end record of the newest GO, read from the ring before the
+  // scoreboard takes it. A CANCELLED one turns the prediction into a cancel.
+  function bit last_end_cancelled();
+    int unsigned index = (scan_build ? sfw.ring_rd : fw.ring_rd) & BNG_RING_IDX_MASK;
+    record_t record = env.memory.read_record(RingBase + BNG_RECORD_BYTES * index);
+    bit flag = ((record[BNG_END_W_COUNTS] & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT & BNG_END_CANCELLED) != 0;
+    if (flag) begin
+      if (scan_build) sfw.expected[$].cancel();
+      else fw.expected[$].cancel();
+    end
+    return flag;
+  endfunction
+
+  // ==========================================================================
+  // ABORT against the last job hand-off
+  // ==========================================================================
+
+  // Three jobs at AL 4 are handed to rate recovery one after the other. An
+  // ABORT t cycles after the GO leaves ABORTED exactly when a job is left
+  // unissued, which each end record shows against its skipped jobs and
+  // decode count, and every trial's records must fit one split of the jobs
+  // between the cores. The hand-off shows at no port and the occasion does
+  // not repeat its cycles exactly, so each trial is judged alone. A
+  // bisection finds where ABORTED stops, and the window around it must
+  // give both outcomes.
+  task automatic abort_handoff();
+    bit aborted[int];
+    int low = 3;
+    int high;
+    bit outcome;
+    int aborted_count = 0;
+    int complete_count = 0;
+
+    handoff_jobs(3);
+    handoff_trial(low, outcome);
+    aborted[low] = outcome;
+    high = low + 4000;
+    handoff_trial(high, outcome);
+    aborted[high] = outcome;
+    if (!aborted[low] || aborted[high]) begin
+      bng_log::error($sformatf("ctrl_race: ABORT %0d and %0d cycles after the GO give ABORTED %0d and %0d", low, high,
+                               aborted[low], aborted[high]));
+      return;
+    end
+    while (high - low > 1) begin
+      int middle = (low + high) / 2;
+      handoff_trial(middle, outcome);
+      aborted[middle] = outcome;
+      if (outcome) low = middle;
+      else high = middle;
+    end
+    for (int t = low - 3; t <= high + 3; t++) begin
+      if (t < 3) continue;
+      handoff_trial(t, outcome);
+      if (outcome) aborted_count++;
+      else complete_count++;
+    end
+    if (aborted_count == 0 || complete_count == 0)
+      bng_log::error($sformatf("ctrl_race: ABORT from %0d to %0d cycles after the GO gives %0d aborted and %0d complete occasions, the window missed the last hand-off",
+                               low - 3, high + 3, aborted_count, complete_count));
+    bng_log::note($sformatf("ctrl_race: ABORT from %0d to %0d cycles after the GO: %0d aborted, %0d complete",
+                            low - 3, high + 3, aborted_count, complete_count));
+  endtask
+
+  bng_occ_cfg      handoff_cfg;
+  bng_scan_cfg     handoff_scan_cfg;
+  bng_image        handoff_image;
+  longint unsigned handoff_go_access;
+
+  task automatic handoff_setup();
+    bng_fill request;
+    handoff_image = new(12 * CCE_LLRS_RESET);
+    handoff_image.noise(rng, 20);
+    if (scan_build) begin
+      handoff_scan_cfg = new();
+      handoff_scan_cfg.n_cce = 12;
+      handoff_scan_cfg.sizes = '{40, 60, 100, 140};
+      handoff_scan_cfg.al_mask = 'b00100;
+      handoff_scan_cfg.size_mask = 'b0001;
+      handoff_scan_cfg.write_to(apb);
+    end else begin
+      handoff_cfg = new();
+      handoff_cfg.n_cce = 12;
+      handoff_cfg.sizes = '{40, 60, 100, 140};
+      handoff_cfg.set_rnti(0, RntiUe);
+      for (int i = 0; i < 3; i++) handoff_cfg.set_cand(i, 4 * i, 2, 'b0001);
+      handoff_cfg.write_to(apb);
+    end
+    env.fill_wait(0, handoff_image, request);
+    handoff_go(1'b0);
+    handoff_wait("hand-off set-up");
+  endtask
+
+  // One job for the HALT sweep, three for the hand-off sweep. With one job
+  // the occasion takes the same cycles every time, while three jobs leave
+  // the two cores in a state that alternates between occasions.
+  task automatic handoff_jobs(int count);
+    if (scan_build) begin
+      handoff_scan_cfg.n_cce = 4 * count;
+      handoff_scan_cfg.write_to(apb);
+    end else begin
+      for (int i = 0; i < 3; i++) handoff_cfg.set_cand(i, 4 * i, 2, i < count ? 'b0001 : 'b0000);
+      handoff_cfg.write_to(apb);
+    end
+  endtask
+
+  // Every open occasion closed, its records taken by the scoreboard
+  task automatic handoff_wait(string what);
+    longint unsigned limit = env.pvif.cycle + 20000;
+    while ((scan_build ? sfw.expected.size() : fw.expected.size()) > 0) begin
+      if (env.pvif.cycle > limit) $fatal(1, "ctrl_race: %s did not close", what);
+      env.cycles(50);
+      drain_build();
+    end
+  endtask
+
+  task automatic handoff_go(bit reuse);
+    longint unsigned access;
+    if (scan_build) begin
+      bng_scan_expect occ = new(sfw.occasion + 1, 0, handoff_scan_cfg, handoff_image,
+                                handoff_image.llr.size(), reuse ? BNG_END_REUSED : 0);
+      occ.predict();
+      sfw.expected.push_back(occ);
+      sfw.occasion = (sfw.occasion + 1) % 65536;
+    end else begin
+      bng_expect occ = new(fw.occasion + 1, 0, handoff_cfg, handoff_image, handoff_image.llr.size(),
+                           reuse ? BNG_END_REUSED : 0);
+      occ.predict();
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+    end
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_GO, reuse ? BNG_GO_REUSE : 0, access);
+    handoff_go_access = access;
+  endtask
+
+  // The end record is scored as an abandoned occasion, whose skipped jobs
+  // must come with ABORTED
+  task automatic handoff_trial(int t, output bit aborted);
+    int unsigned counts;
+    handoff_go(1'b1);
+    if (scan_build) sfw.expected[$].exact = 1'b0;
+    else fw.expected[$].exact = 1'b0;
+    timed_write(BNG_REG_CTRL, BNG_CTRL_ABORT, handoff_go_access + longint'(t));
+    handoff_wait("aborted occasion");
+    counts = scan_build ? sfw.closed[$].end_seen[BNG_END_W_COUNTS] : fw.closed[$].end_seen[BNG_END_W_COUNTS];
+    aborted = ((counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT & BNG_END_ABORTED) != 0;
+  endtask
+
+  // ==========================================================================
+  // Ring move against a result reaching the DMA
+  // ==========================================================================
+
+  // A replayed one-decode occasion writes a detection and an end record,
+  // and RING_BASE is written at each cycle from before its first burst to
+  // after its last response. The write is judged in its access cycle, which
+  // no port shows against the result's arrival, so each trial is judged
+  // alone: an accepted write finds no burst in flight, every burst after
+  // it goes to the new ring from slot 0 and every burst before it to the
+  // old one. A refused write changes nothing.
+  localparam int unsigned MovedBase = RingBase + 32'h0001_0000;
+
+  longint unsigned aw_cycles[$];
+  int unsigned     aw_addrs[$];
+
+  task automatic watch_addresses();
+    forever begin
+      @(negedge env.avif.clk_i);
+      #(SettlePs + 1);
+      if (env.avif.rst_ni && env.avif.awvalid === 1'b1 && env.avif.awready === 1'b1) begin
+        aw_cycles.push_back(env.pvif.cycle);
+        aw_addrs.push_back(env.avif.awaddr);
+      end
+    end
+  endtask
+
+  task automatic ring_move();
+    longint unsigned go_access;
+    int first_burst;
+    int last_response;
+    int accepted = 0;
+    int refused = 0;
+    int records;
+    int skipped;
+    int bursts = aw_cycles.size();
+    int prior;
+    longint unsigned last;
+
+    fork
+      watch_addresses();
+    join_none
+    setup_ring_build(64, 0, 0);
+    env.memory.check_ring = 1'b0;
+    replay_setup();
+
+    prior = responses.size();
+    bursts = aw_cycles.size();
+    replay_go(0, 1'b1, go_access, records, skipped);
+    wait_response(prior + records, "ring move calibration", last);
+    first_burst = int'(aw_cycles[bursts] - go_access);
+    last_response = int'(last - go_access);
+    env.cycles(10);
+    drain_build();
+
+    for (int t = first_burst - 8; t <= last_response + 3; t++) begin
+      int unsigned wr;
+      int unsigned unused;
+      longint unsigned access;
+      bit error;
+      int moved = 0;
+      prior = responses.size();
+      bursts = aw_cycles.size();
+      replay_go(0, 1'b1, go_access, records, skipped);
+      access = go_access + longint'(t);
+      timed_access(1'b1, BNG_REG_RING_BASE, MovedBase, access, unused, error);
+      wait_response(prior + records, "ring move", last);
+      env.cycles(10);
+
+      // Bursts against the write, and the records in port order
+      for (int k = bursts; k < aw_cycles.size(); k++) begin
+        bit after = !error && aw_cycles[k] > access;
+        int unsigned base = after ? MovedBase : RingBase;
+        int unsigned slot = after ? moved : (aw_addrs[k] - RingBase) / BNG_RECORD_BYTES;
+        if (!error && aw_cycles[k] <= access && responses[prior + k - bursts] >= access)
+          bng_log::error($sformatf("ring_race: RING_BASE accepted %0d cycles after the GO with a burst in flight", t));
+        if (aw_addrs[k] != base + BNG_RECORD_BYTES * slot || slot >= 64)
+          bng_log::error($sformatf("ring_race: RING_BASE %s %0d cycles after the GO, then a burst at %08h",
+                                   error ? "refused" : "accepted", t, aw_addrs[k]));
+        if (after) moved++;
+        if (scan_build) sfw.check_record(env.memory.read_record(aw_addrs[k]));
+        else fw.check_record(env.memory.read_record(aw_addrs[k]), aw_addrs[k]);
+      end
+      apb.read(BNG_REG_RING_WR, wr);
+      if (!error && wr != moved)
+        bng_log::error($sformatf("ring_race: RING_BASE accepted %0d cycles after the GO, %0d records moved, RING_WR %05h",
+                                 t, moved, wr));
+      apb.expect_read(BNG_REG_RING_BASE, error ? RingBase : MovedBase);
+      if (error) refused++;
+      else accepted++;
+
+      // Back to an empty ring at the first base
+      timed_write(BNG_REG_RING_BASE, RingBase, env.pvif.cycle + 2);
+      apb.expect_read(BNG_REG_RING_WR, 0);
+      apb.expect_read(BNG_REG_RING_RD, 0);
+      if (scan_build) sfw.ring_rd = 0;
+      else fw.ring_rd = 0;
+    end
+    if (accepted == 0 || refused == 0)
+      bng_log::error($sformatf("ring_race: RING_BASE %0d times accepted and %0d times refused, the sweep missed the records",
+                               accepted, refused));
+    bng_log::note($sformatf("ring_race: RING_BASE from %0d to %0d cycles after the GO, %0d accepted, %0d refused",
+                            first_burst - 8, last_response + 3, accepted, refused));
+    env.memory.check_ring = 1'b1;
   endtask
 
 endclass

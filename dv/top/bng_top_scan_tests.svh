@@ -17,7 +17,7 @@ class bng_top_scan_tests;
     this.env = env;
     this.scan_build = scan_build;
     apb = env.apb;
-    sfw = new(env.pvif, env.apb, env.memory);
+    sfw = env.sfw;
     rng = new(seed ^ 64'h7363_616E);
     occasion_timeout = plusarg_int("OCC_TIMEOUT", 400000);
   endfunction
@@ -38,6 +38,7 @@ class bng_top_scan_tests;
 
     // This firmware serves the interrupts, so the ue scoreboard stays idle
     env.fw.serve = 1'b0;
+    env.scan_scored = 1'b1;
     sfw.serve = 1'b1;
     fork
       sfw.run();

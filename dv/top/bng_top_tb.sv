@@ -148,10 +148,10 @@ module bng_top_tb #(
     disable fork;
 
     env.cycles(20);
-    if (env.fw.expected.size() != 0)
-      bng_log::error($sformatf("%0d occasions still open at the end", env.fw.expected.size()));
+    if (env.open_count() != 0)
+      bng_log::error($sformatf("%0d occasions still open at the end", env.open_count()));
     $display("TEST %s %s: %0d occasions closed, %0d records, %0d errors at cycle %0d", name,
-             bng_log::errors == 0 ? "PASS" : "FAIL", env.fw.closed.size(), env.fw.records,
+             bng_log::errors == 0 ? "PASS" : "FAIL", env.closed_count(), env.record_count(),
              bng_log::errors, pif.cycle);
     if (bng_log::errors != 0) $fatal(1, "TEST %s FAIL", name);
     $finish;
