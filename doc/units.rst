@@ -72,6 +72,14 @@ go_i comes one cycle after the access phase of its write, and APB places the
 next access phase two cycles after that access phase at the earliest, so the
 next GO is judged with the first one counted.
 
+An occasion start is decided one cycle before it takes effect (section 3). A
+go_i or abort_i in the deciding cycle prevents the start, as for a pending
+occasion that cannot yet start. In the cycle the start takes effect the
+occasion is treated as started. A go_i then becomes the next pending GO. An
+abort_i applies to the new occasion. The occasion it replaces is reported as
+abandoned only, and the new occasion is stopped in the next cycle, before it
+issues a job, with ABORTED set when it had jobs to issue.
+
 In the scan build owned_o also covers a buffer held after its occasion ended
 with SCAN_LIMIT. The hold ends when an occasion starts on the buffer, on
 discard_i for it, or while a GO without reuse for it is pending (Bingen-SCL
@@ -89,7 +97,7 @@ the job belongs to, or while it is held after SCAN_LIMIT (section 2).
 Signal                 Dir        Meaning
 =====================  =========  ============================================
 owned_i[1:0]           sch>ing    buffer owned (registered level)
-valid_clear_i[1:0]     sch>ing    consume valid (occasion start, or DISCARD)
+valid_clear_i[1:0]     sch>ing    consume valid (start decided, or DISCARD)
 valid_o[1:0]           ing>sch    TLAST seen and not consumed
 filling_o[1:0]         ing>sch    a fill is in progress (registered)
 fill_start_o[1:0]      ing>sch    a marked beat for the buffer is accepted in
@@ -102,9 +110,20 @@ abandoned_o            ing>regs   one-cycle pulse per unfinished fill discarded
 =====================  =========  ============================================
 
 A marked beat for buffer b is accepted only when b is neither owned nor valid.
-An occasion starts on b only when b is not filling and no marked beat for b is
-accepted in the same cycle, so a fill and an occasion start never meet on one
-buffer. valid_clear_i for a buffer that is filling is ignored.
+The scheduler decides an occasion start on b in one cycle, and the occasion
+starts in the next. The start is decided only when b is not filling and no
+marked beat for b is accepted in the deciding cycle. The decision consumes the
+valid flag of b, and owned_i for b is set from the next cycle, so no marked
+beat for b can be accepted before the start takes effect. A fill and an
+occasion start therefore never meet on one buffer. fill_start_o reaches only
+registers in the scheduler, and the stream input has no path to its job
+pipeline or end-record queue. valid_clear_i for a buffer that is filling is
+ignored.
+
+STATUS.VALIDn, STATUS.OWNEDn and STATUS.PENDING change in the same cycles as
+they would if the occasion started in the deciding cycle. The first job of the
+occasion, and every record that follows from it, come one cycle after the
+decision.
 
 4. CCE Store Read Port
 ======================

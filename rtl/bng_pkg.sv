@@ -404,4 +404,28 @@ package bng_pkg;
 
   // verilog_format: on
 
+  // ==========================================================================
+  // Mask helpers
+  // ==========================================================================
+
+  // Lowest payload-size index set in a size mask, 0 for an empty mask
+  function automatic logic [SIZE_IDX_W-1:0] lowest_size(logic [NUM_SIZES-1:0] mask);
+    logic [SIZE_IDX_W-1:0] index;
+    index = '0;
+    for (int i = NUM_SIZES - 1; i >= 0; i--) begin
+      if (mask[i]) index = SIZE_IDX_W'(i);
+    end
+    return index;
+  endfunction
+
+  // Highest AL log2 set in an AL mask, 0 for an empty mask
+  function automatic logic [AL_LOG2_W-1:0] highest_al(logic [NUM_AL-1:0] mask);
+    logic [AL_LOG2_W-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < NUM_AL; i++) begin
+      if (mask[i]) index = AL_LOG2_W'(i);
+    end
+    return index;
+  endfunction
+
 endpackage

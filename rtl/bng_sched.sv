@@ -106,10 +106,15 @@ module bng_sched
   // Events
   // ==========================================================================
 
+  logic                        start_ready;
+  logic                        start_d;
+  logic                        start_q;
   logic                        start;
-  logic                        pend_ready;
   logic                        cancel;
   logic                        stop;
+  logic                        abort_start_q;
+  logic                        abort_run;
+  logic                        halt;
   logic                        run_end;
   logic                        run_holds;
   logic                        run_to_drain;
@@ -130,15 +135,25 @@ module bng_sched
   logic        [ SkippedW-1:0] cancel_skipped_jobs;
   scan_pos_t                   cancel_next;
 
-  // A fill that starts in this cycle wins over the occasion start, which
-  // then waits for the fill to end.
-  assign start = pend_valid_q && !go_i && !abort_i &&
-                 !filling_i[pend_buffer_q] && !fill_start_i[pend_buffer_q] &&
-                 (valid_i[pend_buffer_q] || pend_reuse_q) && pend_ready;
+  // The start is decided a cycle ahead and takes effect from start_q, to
+  // keep the stream input out of the job pipeline and the end-record queue.
+  // A first beat for the buffer in the deciding cycle wins, and the start
+  // then waits for the fill to end. The decision sets the owned flag, which
+  // stalls any later first beat.
+  assign start_ready = pend_valid_q && !go_i && !abort_i && !filling_i[pend_buffer_q] &&
+                       (valid_i[pend_buffer_q] || pend_reuse_q);
+  assign start_d = start_ready && !fill_start_i[pend_buffer_q];
+  assign start = start_q;
 
   assign cancel = pend_valid_q && (go_i || abort_i);
   assign stop = run_valid_q && (start || abort_i);
-  assign run_end = run_valid_q && (stop || !enum_remaining);
+
+  // An ABORT in the cycle a start takes effect belongs to the new occasion.
+  // It stops that occasion in the next cycle, before any job is picked.
+  assign abort_run = (abort_i && !start) || abort_start_q;
+  assign halt = stop || (run_valid_q && abort_start_q);
+
+  assign run_end = run_valid_q && (halt || !enum_remaining);
   assign run_holds = run_valid_q && !drain_valid_q && run_occ_q == head_occ;
 
   // Reports from the cores
@@ -197,30 +212,12 @@ module bng_sched
     return sum[0];
   endfunction
 
-  function automatic logic [SIZE_IDX_W-1:0] scan_lowest_size(logic [NUM_SIZES-1:0] mask);
-    logic [SIZE_IDX_W-1:0] index;
-    index = '0;
-    for (int i = NUM_SIZES - 1; i >= 0; i--) begin
-      if (mask[i]) index = SIZE_IDX_W'(i);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [AL_LOG2_W-1:0] scan_highest_al(logic [NUM_AL-1:0] mask);
-    logic [AL_LOG2_W-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < NUM_AL; i++) begin
-      if (mask[i]) index = AL_LOG2_W'(i);
-    end
-    return index;
-  endfunction
-
   // The abandoned and aborted flags mark an occasion that still had jobs to
   // issue when it was stopped.
   always_comb begin
     run_status                 = '0;
     run_status[END_ABANDONED]  = stop && start && enum_remaining;
-    run_status[END_ABORTED]    = stop && abort_i && enum_remaining;
+    run_status[END_ABORTED]    = halt && abort_run && enum_remaining;
     run_status[END_SHORT_FILL] = enum_short_fill;
     run_status[END_SCAN_LIMIT] = enum_limit;
     run_status[END_REUSED]     = run_reuse_q;
@@ -289,7 +286,7 @@ module bng_sched
 
   logic issue;
 
-  assign issue = run_holds && !stop;
+  assign issue = run_holds && !halt;
 
   if (Build == BUILD_UE) begin : gen_ue_enum
     bng_sched_enum #(
@@ -304,7 +301,7 @@ module bng_sched
         .run_occasion_i  (run_occ_q),
         .run_buffer_i    (run_buffer_q),
         .issue_i         (issue),
-        .flush_i         (stop),
+        .flush_i         (halt),
         .chan_release_i  (chan_release_i),
         .job_valid_o     (job_valid_o),
         .job_o           (job_o),
@@ -329,7 +326,6 @@ module bng_sched
 
     assign cancel_skipped_jobs = count_sizes(pend_cfg_q.cands);
     assign cancel_next         = '0;
-    assign pend_ready          = 1'b1;
     assign end_o               = endq_info;
 
   end else begin : gen_scan_enum
@@ -339,7 +335,6 @@ module bng_sched
     logic                     go_empty;
     logic      [SkippedW-1:0] pend_left;
     logic      [SkippedW-1:0] pend_left_q;
-    logic                     pend_counted_q;
     logic      [SkippedW-1:0] scan_skipped;
     logic      [SkippedW-1:0] scan_invalid;
     logic                     scan_remaining;
@@ -370,8 +365,8 @@ module bng_sched
         sizes_from[s] = live_cfg_i.scan_size_mask[s] &&
                         SIZE_IDX_W'(s) >= live_cfg_i.scan_start.size_idx;
       end
-      first_size = scan_lowest_size(live_cfg_i.scan_size_mask);
-      from_size  = scan_lowest_size(sizes_from);
+      first_size = lowest_size(live_cfg_i.scan_size_mask);
+      from_size  = lowest_size(sizes_from);
 
       starts     = live_cfg_i.n_cce >> al;
       aligned    = (live_cfg_i.scan_start.cce & ((CCE_W'(1) << al) - CCE_W'(1))) == '0;
@@ -387,7 +382,7 @@ module bng_sched
         go_first.cce      = CCE_W'(index << al);
         go_first.size_idx = same_start ? from_size : first_size;
       end else if (lower != '0) begin
-        go_first.al_log2  = scan_highest_al(lower);
+        go_first.al_log2  = highest_al(lower);
         go_first.cce      = '0;
         go_first.size_idx = first_size;
       end else begin
@@ -432,21 +427,12 @@ module bng_sched
       pend_left = pend_empty_q ? '0 : total;
     end
 
-    // The count takes the cycle after the GO, so the occasion starts a cycle
-    // later. A cancel comes from a later APB transfer and always finds it.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pend_counted_q <= 1'b1;
-      end else begin
-        pend_counted_q <= !go_i;
-      end
-    end
-
+    // The count takes the cycle after the GO. The start is decided in that
+    // cycle at the earliest and takes effect in the next, and a cancel comes
+    // from a later APB transfer, so both find the count.
     always_ff @(posedge clk_i) begin
       pend_left_q <= pend_left;
     end
-
-    assign pend_ready = pend_counted_q;
 
     bng_sched_scan #(
         .NumCores (NumCores),
@@ -463,7 +449,7 @@ module bng_sched
         .run_occasion_i  (run_occ_q),
         .run_buffer_i    (run_buffer_q),
         .issue_i         (issue),
-        .flush_i         (stop),
+        .flush_i         (halt),
         .chan_release_i  (chan_release_i),
         .job_valid_o     (job_valid_o),
         .job_o           (job_o),
@@ -524,7 +510,7 @@ module bng_sched
       end_o.scan_next = end_next_q[head_occ[SlotW-1:0]];
     end
 
-    `BNG_ASSERT(CancelAfterCount, cancel |-> pend_counted_q)
+    `BNG_ASSERT(CountBeforeCancel, go_i |=> !cancel)
     `BNG_ASSERT(IssuedInRange, issued_q <= IssuedW'(SCAN_JOBS))
     `BNG_ASSERT(LimitOnlyWhenFull, (run_end && enum_limit) |-> issued_all)
     `BNG_ASSERT(
@@ -540,6 +526,8 @@ module bng_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occasion_q           <= '0;
+      start_q              <= 1'b0;
+      abort_start_q        <= 1'b0;
       pend_valid_q         <= 1'b0;
       pend_buffer_q        <= 1'b0;
       pend_reuse_q         <= 1'b0;
@@ -566,9 +554,13 @@ module bng_sched
         pend_valid_q  <= 1'b1;
         pend_buffer_q <= go_buffer_i;
         pend_reuse_q  <= go_reuse_i;
-      end else if (abort_i || start) begin
+      end else if (abort_i || start_d) begin
         pend_valid_q <= 1'b0;
       end
+
+      // Start and a late ABORT
+      start_q       <= start_d;
+      abort_start_q <= start && abort_i;
 
       // Running set
       if (start) begin
@@ -634,7 +626,7 @@ module bng_sched
 
   assign run_valid_next   = start || (run_valid_q && !run_end);
   assign run_buffer_next  = start ? pend_buffer_q : run_buffer_q;
-  assign pend_valid_next  = go_i || (pend_valid_q && !abort_i && !start);
+  assign pend_valid_next  = go_i || (pend_valid_q && !abort_i && !start_d);
   assign pend_buffer_next = go_i ? go_buffer_i : pend_buffer_q;
   assign pend_reuse_next  = go_i ? go_reuse_i : pend_reuse_q;
   assign open_next        = open_q + EndCountW'(go_i) - EndCountW'(emit);
@@ -655,11 +647,12 @@ module bng_sched
   end
 
   // Ownership uses the next running set, so a buffer is owned from the cycle
-  // after its start, and the offered job until the cycle after acceptance,
-  // when rate recovery reports its reads.
+  // after its start is decided, and the offered job until the cycle after
+  // acceptance, when rate recovery reports its reads.
   always_comb begin
     for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
-      owned_next[buffer] = (run_valid_next && run_buffer_next == buffer[0]) ||
+      owned_next[buffer] = (start_d && pend_buffer_q == buffer[0]) ||
+                           (run_valid_next && run_buffer_next == buffer[0]) ||
                            (job_valid_o && job_o.buffer == buffer[0]) ||
                            rr_reading_i[buffer] || held_next[buffer];
     end
@@ -668,7 +661,7 @@ module bng_sched
   // Consume valid
   always_comb begin
     for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
-      valid_clear_o[buffer] = (start && pend_buffer_q == buffer[0]) ||
+      valid_clear_o[buffer] = (start_d && pend_buffer_q == buffer[0]) ||
                               (discard_i[buffer] && !owned_o[buffer] && !filling_i[buffer]);
     end
   end
@@ -717,6 +710,17 @@ module bng_sched
 `endif
 
   `BNG_ASSERT(GoAbortApart, !(go_i && abort_i))
+
+  // A decided start keeps its buffer owned and free of fills until it takes
+  // effect, and nothing is pending in that cycle.
+  `BNG_ASSERT(StartOwned, start |-> (owned_o[pend_buffer_q] && !filling_i[pend_buffer_q]))
+  `BNG_ASSERT(StartNothingPending, start |-> !pend_valid_q)
+  `BNG_ASSERT(AbortStartRunning, abort_start_q |-> (run_valid_q && !start && !pend_valid_q))
+
+  `BNG_COVER(CoverFirstBeatWins, start_ready && fill_start_i[pend_buffer_q])
+  `BNG_COVER(CoverGoAtStart, start && go_i)
+  `BNG_COVER(CoverAbortAtStart, start && abort_i)
+
   `BNG_ASSERT(OpenInRange, open_q < EndCountW'(EndSlots))
   `BNG_ASSERT(OwnedNotFilling, (owned_o & filling_i) == '0)
   `BNG_ASSERT(DrainNeedsFreeSlot, run_to_drain |-> !drain_valid_q)

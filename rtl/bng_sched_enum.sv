@@ -101,15 +101,6 @@ module bng_sched_enum
     return sizes;
   endfunction
 
-  function automatic logic [SIZE_IDX_W-1:0] first_size(logic [NUM_SIZES-1:0] mask);
-    logic [SIZE_IDX_W-1:0] index;
-    index = '0;
-    for (int i = NUM_SIZES - 1; i >= 0; i--) begin
-      if (mask[i]) index = SIZE_IDX_W'(i);
-    end
-    return index;
-  endfunction
-
   function automatic logic [SIZE_IDX_W-1:0] last_size(logic [NUM_SIZES-1:0] mask);
     logic [SIZE_IDX_W-1:0] index;
     index = '0;
@@ -248,7 +239,7 @@ module bng_sched_enum
   assign front_sizes = row_sizes(avail, front_row);
   assign back_sizes = row_sizes(avail, back_row);
 
-  assign front_size = first_size(front_sizes);
+  assign front_size = lowest_size(front_sizes);
   assign back_size = last_size(back_sizes);
 
   // Core choice

@@ -64,24 +64,6 @@ module bng_sched_scan
   // Helpers
   // ==========================================================================
 
-  function automatic logic [SIZE_IDX_W-1:0] lowest_size(logic [NUM_SIZES-1:0] mask);
-    logic [SIZE_IDX_W-1:0] index;
-    index = '0;
-    for (int i = NUM_SIZES - 1; i >= 0; i--) begin
-      if (mask[i]) index = SIZE_IDX_W'(i);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [AL_LOG2_W-1:0] highest_al(logic [NUM_AL-1:0] mask);
-    logic [AL_LOG2_W-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < NUM_AL; i++) begin
-      if (mask[i]) index = AL_LOG2_W'(i);
-    end
-    return index;
-  endfunction
-
   // Scan order key: AL descending, then CCE and size ascending
   function automatic logic [KeyW-1:0] order_key(scan_pos_t pos);
     return {~pos.al_log2, pos.cce, pos.size_idx};
