@@ -1,0 +1,209 @@
+// ============================================================================
+// bng_fv_sched_own.sv : CCE store buffer ownership in the scheduler
+// ============================================================================
+
+`include "bng_fv.svh"
+
+// A buffer is taken only by an occasion start decided on it, stays owned
+// while that start takes effect, while its occasion issues and while rate
+// recovery offers or reads a job of it, and is released in the cycle after
+// the last of these ends.
+module bng_fv_sched_own
+  import bng_pkg::*;
+#(
+    parameter int unsigned NumCores = 1
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            go_i,
+    input logic                            abort_i,
+    input logic                            go_full_o,
+    input logic [ NUM_BUFS-1:0]            owned_o,
+    input logic [ NUM_BUFS-1:0]            filling_i,
+    input logic [ NUM_BUFS-1:0]            fill_start_i,
+    input logic                            job_valid_o,
+    input logic                            job_buffer,
+    input logic                            job_ready_i,
+    input logic [ NUM_BUFS-1:0]            rr_reading_i,
+    input logic                            rr_idle_i,
+    input logic [NUM_CORES-1:0]            result_valid_i,
+    input logic [NUM_CORES-1:0]            result_ready_i,
+    input logic [NUM_CORES-1:0][OCC_W-1:0] result_occasion,
+
+    // Occasion state, named in the specification as the running occasion
+    input logic                start_d,
+    input logic                start,
+    input logic                pend_buffer_q,
+    input logic                run_valid_q,
+    input logic                run_buffer_q,
+    input logic [NUM_BUFS-1:0] held_q,
+    input logic [   OCC_W-1:0] head_occ,
+    input logic [         3:0] outstanding_q,
+    input logic                enum_offer
+);
+
+  `BNG_FV_START_IN_RESET
+
+  // ==========================================================================
+  // Per-buffer events and their previous cycle
+  // ==========================================================================
+
+  logic [NUM_BUFS-1:0] start_on;
+  logic [NUM_BUFS-1:0] starting_on;
+  logic [NUM_BUFS-1:0] running_on;
+  logic [NUM_BUFS-1:0] offered_on;
+  logic [NUM_BUFS-1:0] accepted_on;
+  logic [NUM_BUFS-1:0] unclaimed;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BUFS; b++) begin
+      start_on[b]    = start_d && pend_buffer_q == 1'(b);
+      starting_on[b] = start && pend_buffer_q == 1'(b);
+      running_on[b]  = run_valid_q && run_buffer_q == 1'(b);
+      offered_on[b]  = job_valid_o && job_buffer == 1'(b);
+      accepted_on[b] = offered_on[b] && job_ready_i;
+      unclaimed[b]   = !start_on[b] && !starting_on[b] && !running_on[b] && !offered_on[b] &&
+                       rr_idle_i && !held_q[b];
+    end
+  end
+
+`ifdef BNG_FORMAL
+  logic [NUM_BUFS-1:0] prev_owned_q;
+  logic [NUM_BUFS-1:0] prev_start_q;
+  logic [NUM_BUFS-1:0] prev_reading_q;
+  logic [NUM_BUFS-1:0] prev_accepted_q;
+  logic [NUM_BUFS-1:0] prev_unclaimed_q;
+  logic                prev_go_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_owned_q     <= '0;
+      prev_start_q     <= '0;
+      prev_reading_q   <= '0;
+      prev_accepted_q  <= '0;
+      prev_unclaimed_q <= '0;
+      prev_go_q        <= 1'b0;
+    end else begin
+      prev_owned_q     <= owned_o;
+      prev_start_q     <= start_on;
+      prev_reading_q   <= rr_reading_i;
+      prev_accepted_q  <= accepted_on;
+      prev_unclaimed_q <= unclaimed;
+      prev_go_q        <= go_i;
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // Register file: GO writes at least two cycles apart, never refused, never
+  // with ABORT. Rate recovery: a buffer is read from the cycle after a job for
+  // it is accepted. Cores: only jobs of the head occasion report, and never
+  // more than were issued.
+  logic [NUM_CORES-1:0] report_of_head;
+  logic [          2:0] reports;
+
+  always_comb begin
+    reports = '0;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      report_of_head[core] = !(result_valid_i[core] && result_ready_i[core]) ||
+                             (core < NumCores && result_occasion[core] == head_occ);
+      reports += 3'(result_valid_i[core] && result_ready_i[core]);
+    end
+  end
+
+`ifdef BNG_FORMAL
+  GoApart :
+  assume property (@(posedge clk_i) !rst_ni || !go_i || !prev_go_q);
+  GoNotRefused :
+  assume property (@(posedge clk_i) !rst_ni || !go_i || !go_full_o);
+  GoNotWithAbort :
+  assume property (@(posedge clk_i) !rst_ni || !go_i || !abort_i);
+  ReadAfterAccept :
+  assume property (@(posedge clk_i) !rst_ni || &(~rr_reading_i | prev_reading_q | prev_accepted_q));
+  IdleNotReading :
+  assume property (@(posedge clk_i) !rst_ni || !rr_idle_i || rr_reading_i == '0);
+  ReportsOfHead :
+  assume property (@(posedge clk_i) !rst_ni || &report_of_head);
+  ReportsIssued :
+  assume property (@(posedge clk_i) !rst_ni || 5'(reports) <= 5'(outstanding_q) + 5'(enum_offer));
+`else
+  GoApart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |=> !go_i)
+  else $error("%m: GoApart failed");
+  GoNotRefused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> !go_full_o)
+  else $error("%m: GoNotRefused failed");
+  GoNotWithAbort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> !abort_i)
+  else $error("%m: GoNotWithAbort failed");
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_environment
+    ReadAfterAccept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (rr_reading_i[b] && !$past(
+        rr_reading_i[b]
+    )) |-> $past(
+        accepted_on[b]
+    ))
+    else $error("%m: ReadAfterAccept failed");
+  end
+  IdleNotReading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rr_idle_i |-> rr_reading_i == '0)
+  else $error("%m: IdleNotReading failed");
+  ReportsOfHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &report_of_head)
+  else $error("%m: ReportsOfHead failed");
+  ReportsIssued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   5'(reports) <= 5'(outstanding_q) + 5'(enum_offer))
+  else $error("%m: ReportsIssued failed");
+`endif
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+`ifdef BNG_FORMAL
+  TakenOnlyAtStart :
+  assert property (@(posedge clk_i) !rst_ni || &(~owned_o | prev_owned_q | prev_start_q));
+  RunKeepsOwned :
+  assert property (@(posedge clk_i) !rst_ni || &(~running_on | owned_o));
+  OfferKeepsOwned :
+  assert property (@(posedge clk_i) !rst_ni || &(~offered_on | owned_o));
+  ReadKeepsOwned :
+  assert property (@(posedge clk_i) !rst_ni || &(~rr_reading_i | owned_o));
+  StartNotIntoFill :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   &(~(start_on | starting_on) | ~(filling_i | fill_start_i)));
+  ReleasedNextCycle :
+  assert property (@(posedge clk_i) !rst_ni || &(~prev_unclaimed_q | ~owned_o));
+`else
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_properties
+    TakenOnlyAtStart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (owned_o[b] && !$past(
+        owned_o[b]
+    )) |-> $past(
+        start_on[b]
+    ))
+    else $error("%m: TakenOnlyAtStart failed");
+    RunKeepsOwned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) running_on[b] |-> owned_o[b])
+    else $error("%m: RunKeepsOwned failed");
+    OfferKeepsOwned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) offered_on[b] |-> owned_o[b])
+    else $error("%m: OfferKeepsOwned failed");
+    ReadKeepsOwned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rr_reading_i[b] |-> owned_o[b])
+    else $error("%m: ReadKeepsOwned failed");
+    StartNotIntoFill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (start_on[b] || starting_on[b]) |-> !filling_i[b] && !fill_start_i[b])
+    else $error("%m: StartNotIntoFill failed");
+    ReleasedNextCycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unclaimed[b] |=> !owned_o[b])
+    else $error("%m: ReleasedNextCycle failed");
+  end
+`endif
+
+endmodule
