@@ -17,11 +17,11 @@ RAM wrapper. Hierarchy is kept down to every module, so the cells of each unit
 are counted where they belong and the timing reports name the unit of every
 cell. No logic is optimized across module ports.
 
-The whole ue build does not synthesize within this machine's time, because
-ABC alone ran for more than an hour on the lanes of bng_sc. make synth
-therefore runs twice. The front end is bng_top with bng_core as a black box,
-and the core is bng_core on its own. Both runs use the same script and SDC,
-so the core's ports carry the same 40 percent budgets as the block's ports.
+The whole ue build, bng_top with both cores, is synthesized and timed in one
+run. ABC maps one module at a time, so the run time follows the largest
+module rather than the size of the block. ``make synth TOP=<module>`` runs one
+unit alone with the same script and SDC, which puts the SDC's port budgets on
+the unit's own ports.
 
 The table below gives the libraries and the mapping settings.
 
@@ -42,16 +42,15 @@ netlist check           every cell mapped and every net driven, or the run
 ======================  ======================================================
 
 make synth writes the netlist and the reports below into
-``$(BUILD)/synth/bng_top`` and ``$(BUILD)/synth/bng_core``, and prints the
-timing summary and the cells of every instance. ``make synth TOP=<module>``
-runs one module alone.
+``$(BUILD)/synth/<top>``, and prints the timing summary and the cells of every
+instance.
 
 ==================  ==========================================================
 File                Content
 ==================  ==========================================================
-bng_top.v           mapped netlist
+<top>.v             mapped netlist
 cells.rpt           cells and area of every module and of the whole hierarchy
-units.rpt           cells of each unit, as printed by make synth
+units.rpt           cells of each instance, as printed by make synth
 paths_max.rpt       the twenty worst setup paths, one per endpoint
 paths_min.rpt       the twenty worst hold paths, one per endpoint
 drv.rpt             slew and capacitance violations
@@ -59,6 +58,20 @@ check.rpt           netlist check
 timing.rpt          worst and total negative slack and failing endpoints
 yosys.log, sta.log  tool logs
 ==================  ==========================================================
+
+1.1 Path Lanes
+--------------
+
+The eight path lanes are split into one stage copy per lane
+(bng_sc_lane_copy) and one operand crossbar with its 64 f/g elements per lane
+(bng_sc_lane_fg), so that ABC sees sixteen modules of at most 26,000 generic
+cells each. Written as the single module bng_sc_lanes, the lanes were one
+network of 290,952 generic cells (623,824 AND nodes after structural hashing).
+On that network the choice computation of the mapping script ran for 11
+minutes without finishing before it was stopped, and mapping without choices
+ended in a segmentation fault of ABC. The split leaves the logic unchanged and
+the same script maps all sixteen modules, so no lighter script is needed.
+make synth TOP=bng_sc_lanes then finishes in 11 minutes with a peak of 1.2 GB.
 
 2. Constraints
 ==============
@@ -93,72 +106,139 @@ SDC variable reset_buffered to 1 to time the asynchronous pins again.
 3. Results
 ==========
 
-3.1 Front End
--------------
+3.1 Whole Block
+---------------
 
-The table below gives the cells and area of each front-end unit from make
-synth TOP=bng_top SYN_PARTS=bng_top, with its submodules, for the ue build
-with two cores as black boxes.
+make synth ran on the ue build in 59 minutes, of which Yosys took 55 minutes
+with a peak of 4.0 GB and OpenSTA the rest. The table below gives the cells and
+area of each unit with its submodules. The two cores differ by a few hundred
+cells because ABC maps each instance on its own. The remaining 19 cells are the
+GO register stage of bng_top and the reset synchronizer, and bng_ingress holds
+the four fakeram7_2048x39 macros, which make up nearly all of its area.
 
-===============  ======  ==========
-Unit             Cells   Area (um2)
-===============  ======  ==========
-bng_ratrec       39,190  5,395
-bng_sched        26,875  3,804
-bng_dma          11,911  1,745
-bng_regs          6,920  955
-bng_ingress       1,194  13,576
-front end        86,111  25,478
-===============  ======  ==========
+==================  =========  ==========
+Unit                Cells      Area (um2)
+==================  =========  ==========
+bng_ratrec          39,284     5,400
+bng_sched           26,857     3,802
+bng_dma             11,914     1,745
+bng_regs            6,941      955
+bng_ingress         1,196      13,576
+bng_core, core 0    672,820    85,345
+bng_core, core 1    673,259    85,382
+whole block         1,432,290  196,207
+==================  =========  ==========
 
-The worst setup slack is -36.8 ps with 352 failing endpoints and a total
-negative slack of -8,641.3 ps. Every failing path starts at s_axis_tuser_i,
-passes the first-beat logic of bng_ingress, the scheduler's occasion start and
-stop, the enumerator's offer and the outstanding-job adder, and ends in the
-write decode of the end-record queue. The worst hold slack is +41.6 ps with
-an ideal clock. bng_ingress holds the four fakeram7_2048x39 macros, which make
-up nearly all of its area. The only slew and capacitance violations are on
-the synchronized reset net, which drives every flop unbuffered.
+A core is well above the 200,000 cells planned for it, and its
+bng_crc stays within the 30,000 cells allowed for it. The table below splits
+core 0 into its units.
 
-3.2 Core
---------
+==================  =======  ==========
+Unit                Cells    Area (um2)
+==================  =======  ==========
+bng_sc_lanes        350,750  44,453
+bng_sc_leaf         122,162  15,236
+bng_list            88,985   10,186
+bng_chanbuf         77,488   11,114
+bng_crc             27,790   3,794
+bng_sc_ctrl         5,639    562
+==================  =======  ==========
 
-No run of the whole core finished in time for this document, because ABC
-spent more than an hour on the lanes of bng_sc alone. Three core units were
-synthesized alone with make synth TOP=<unit>, which puts the SDC's 40 percent
-budgets on their ports. The table below gives the results.
+In bng_sc_lanes each of the eight stage copies takes 15,957 cells (4,080 flops
+with their hold multiplexers and the read port) and each of the eight crossbars
+with its f/g elements about 26,990. The partial sums take 69,041 of the
+list's cells, and the RATE0 and REP sums 59,280 of the leaf's.
 
-=============  =======  ==========  ===========  ============================
-Unit           Cells    Area (um2)  Worst slack  Limiting path
-=============  =======  ==========  ===========  ============================
-bng_crc        27,868   3,805       +79.4 ps
-bng_list       88,339   10,138      -1.0 ps      psum_rd_chunk_i to the
-                                                 partial-sum read (4
-                                                 endpoints)
-bng_sc_leaf    122,019  15,237      -194.6 ps    sel_choice_i to the leaf
-                                                 state (234 endpoints)
-=============  =======  ==========  ===========  ============================
+Every endpoint meets setup. The worst setup slack is +56.0 ps, the total
+negative slack is 0 and the worst hold slack is +43.2 ps with an ideal clock.
 
-Both failing groups start at input ports. Inside the core these ports are
-driven from registers of bng_sc and bng_list, so the port budget overstates
-their delay, and only a run of the whole core can settle them. The partial
-sums take 68,359 of the list's cells and the RATE0 and REP sums 59,193 of the
-leaf's. The lanes and the walk controller are untimed, and the area of a whole
-core is not measured.
+3.2 Limiting Paths
+------------------
 
-3.3 Failing Paths
+The table below gives the worst setup path into each unit of the front end
+and of core 0 in the make synth run, where it is below 1,000 ps. Core 1 is
+within 20 ps of core 0, and every other unit has more than 1,000 ps. Slack is
+in picoseconds.
+
+=========================  ======  ============================================
+Endpoint unit              Slack   Path
+=========================  ======  ============================================
+bng_sched_endq             +56.0   s_axis_tuser_i through the first-beat logic
+                                   of bng_ingress, the occasion start and stop,
+                                   the enumerator's offer and the
+                                   outstanding-job adder to the end-record
+                                   queue
+bng_regs                   +195.0  paddr_i to the register file
+bng_sched                  +276.6  s_axis_tuser_i to the occasion state
+bng_sc_order               +467.8  stage register of bng_sc_ctrl through the
+                                   pointer table, the crossbar and the f/g
+                                   elements to the least-reliable capture
+bng_sc_leaf                +501.4  least-reliable order to the next chained
+                                   round
+bng_sc_reduce              +596.8  captured LLRs through the adder tree to the
+                                   RATE0 and REP sums
+bng_sc_lane_copy           +622.6  stage register of bng_sc_ctrl through the
+                                   pointer table, the crossbar and the f/g
+                                   elements to the stage copy
+bng_psum                   +641.4  all-flagged answer of bng_crc through the
+                                   walk's stop decision and the leaf's write
+                                   enable to the partial sums
+bng_crc_table              +717.5  job's K in the channel buffer through the
+                                   decode start to the table walk
+bng_sched_enum             +735.4  s_axis_tuser_i to the enumerator
+bng_dma                    +760.4  psel_i to the DMA's register view
+bng_ingress                +777.3  s_axis_tuser_i to the fill state
+=========================  ======  ============================================
+
+3.3 Units Alone
+---------------
+
+A unit synthesized alone with make synth TOP=<unit> sees the SDC's 40 percent
+budgets on its own ports, although inside the block most of them are driven
+by flops or drive flops. A path from an input to an output then has 20 percent
+of the period left. The table below gives the unit runs and, where they fail,
+the ports whose budgets overstate the real driver.
+
+=============  =======  ===========  ==========================================
+Unit           Cells    Worst slack  Limiting path
+=============  =======  ===========  ==========================================
+bng_sc_lanes   351,897  -1047.7 ps   step_stage_i through the pointer table,
+                                     the crossbar and the f/g elements to
+                                     child_llr_o (4,096 endpoints) and to the
+                                     stage copies (16,750 endpoints, at worst
+                                     -127.0 ps)
+bng_sc_leaf    122,019  -194.6 ps    sel_choice_i to the leaf state, 234
+                                     endpoints
+bng_psum       68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
+                                     4 endpoints
+bng_list       88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
+                                     read port, 4 endpoints
+bng_crc        27,868   +79.4 ps
+bng_sc_ctrl    5,653    +352.2 ps    flag_valid_i to step_valid_o
+bng_list_sort  9,677    +997.7 ps
+bng_chanbuf    77,488   +1152.1 ps
+=============  =======  ===========  ==========================================
+
+In the block, step_stage_i and rd_chunk_i come from registers of bng_sc_ctrl,
+sel_choice_i from the output register of bng_list_sort, and child_llr_o and
+rd_o lead to flops of the stage copies and the leaf processors. The same paths
+pass in the whole-block run of section 3.2. The walk controller's
+label lookup passes alone with a full input budget on labels_i.
+
+3.4 Failing Paths
 -----------------
 
-The table below lists the failing path groups of the first front-end run and
-what was done about each. The slack after the fix is from the run in section
-3.1.
+The table below lists the failing path groups of earlier runs and what was
+done about each. The first four were found in a run of the front end with the
+cores as black boxes. The last column gives the slack after the fix in the
+make synth run of section 3.1.
 
 ==================================  ========  ========  ========================
 Path                                Before    After     Fix
 ==================================  ========  ========  ========================
-paddr_i through the GO and ABORT    -426.6    -36.8 ps  go, abort and discard
-decode, scheduler start and stop,   ps        (path     registered in bng_top
-to the end-record queue                       below)    between bng_regs and
+paddr_i through the GO and ABORT    -426.6    passes    go, abort and discard
+decode, scheduler start and stop,   ps                  registered in bng_top
+to the end-record queue                                 between bng_regs and
                                                         bng_sched
 paddr_i through the GO decode to    -79.3 ps  passes    same register stage
 the pending shadow enables
@@ -168,9 +248,9 @@ and stop, to the end-record queue                       bng_ingress
 paddr_i through the read decode     -307.2    passes    decode, checks and read
 and mux to prdata_o                 ps                  data registered in the
                                                         APB setup phase
-s_axis_tuser_i through the          +35.4 ps  -36.8 ps  open
-occasion start and stop to the      (one
-end-record queue                    core)
+s_axis_tuser_i through the          -36.8 ps  +56.0 ps  none yet, see below
+occasion start and stop to the
+end-record queue
 ==================================  ========  ========  ========================
 
 The GO register stage makes GO, ABORT and DISCARD take effect one cycle after
@@ -178,10 +258,12 @@ the APB access. The shadow copy still holds the configuration of the GO
 write, because the live registers can change at the earliest in the access
 phase of the next APB transfer, two cycles later.
 
-The open path grew with the second core's credit and offer logic. Using a
-registered stop for the end record of a stopped occasion, or comparing the
-registered outstanding count instead of the adder's output for the drain
-decision, would remove the stream input from it.
+The s_axis_tuser_i path failed by 36.8 ps with the cores as black boxes and
+passes by 56.0 ps in the whole-block run, with the same RTL. Its logic is
+unchanged, so the difference comes from mapping and buffering and the path
+has no margin for layout. Using a registered stop for the end record of a
+stopped occasion, or comparing the registered outstanding count instead of the
+adder's output for the drain decision, would remove the stream input from it.
 
 4. Untimed Paths and Limits
 ===========================
@@ -200,8 +282,15 @@ wire delay                              no placement, so only pin loads are
 fanout across module ports              buffered per module, so a net that
                                         leaves a module is sized for a fixed
                                         load
-paths between the front end and the     the core is a black box in the front
-core                                    end run, and its own run sees its
-                                        ports with the 40 percent budgets
-the core                                no core run has finished yet
+macro timing                            the fakeram7_2048x39 model is given at
+                                        the typical corner only
+the scan build                          make synth VARIANT=scan has not been
+                                        run
 ======================================  =======================================
+
+Fanout across module ports shows in drv.rpt. Apart from the unbuffered reset,
+six nets per core exceed the 320 ps slew limit, at most 547 ps. They are five
+step stage and chunk bits of bng_sc_ctrl and one write stage bit of
+bng_sc_lanes, which fan out to the eight stage copies and, for the step bits,
+the partial sums and the leaf. Their delay at that slew is included in the
+results above, and layout buffers them.

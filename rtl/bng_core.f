@@ -19,6 +19,8 @@ rtl/bng_chanbuf.sv
 
 // Tree walk and datapath
 rtl/bng_sc_ctrl.sv
+rtl/bng_sc_lane_copy.sv
+rtl/bng_sc_lane_fg.sv
 rtl/bng_sc_lanes.sv
 rtl/bng_sc_reduce.sv
 rtl/bng_sc_order.sv

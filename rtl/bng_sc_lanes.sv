@@ -7,10 +7,9 @@
 module bng_sc_lanes
   import bng_pkg::*;
 #(
-    localparam int unsigned TopStage  = LOG_N_MAX - 1,
-    localparam int unsigned ElemLog   = $clog2(LANE_ELEMS),
-    localparam int unsigned ChunkW    = LOG_N_MAX - 1 - ElemLog,
-    localparam int unsigned StoreLlrs = (2 ** (TopStage + 1)) - 2
+    localparam int unsigned TopStage = LOG_N_MAX - 1,
+    localparam int unsigned ElemLog  = $clog2(LANE_ELEMS),
+    localparam int unsigned ChunkW   = LOG_N_MAX - 1 - ElemLog
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -29,40 +28,9 @@ module bng_sc_lanes
     output llr_t [      L-1:0][LANE_ELEMS-1:0] child_llr_o
 );
 
-  // ==========================================================================
-  // Layout
-  // ==========================================================================
-
-  // Stage s holds the 2^s LLRs of the node of that size. Stage 0 is never
-  // read, because size-1 nodes are always leaves and take the step output.
-  function automatic int unsigned stage_base(int unsigned stage);
-    return (2 ** stage) - 2;
-  endfunction
-
   // Cycles of a step whose parent has size 2^stage
   function automatic int unsigned stage_chunks(int unsigned stage);
     return (stage - 1 > ElemLog) ? 2 ** (stage - 1 - ElemLog) : 1;
-  endfunction
-
-  function automatic llr_t f_min(llr_t a, llr_t b);
-    logic [LLR_W-1:0] mag_a;
-    logic [LLR_W-1:0] mag_b;
-    logic [LLR_W-1:0] mag;
-    mag_a = a[LLR_W-1] ? -a : a;
-    mag_b = b[LLR_W-1] ? -b : b;
-    mag   = (mag_a < mag_b) ? mag_a : mag_b;
-    return (a[LLR_W-1] ^ b[LLR_W-1]) ? -mag : mag;
-  endfunction
-
-  function automatic llr_t g_sum(llr_t a, llr_t b, logic beta);
-    logic signed [LLR_W:0] sum;
-    sum = beta ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a)) : ((LLR_W + 1)'(b) + (LLR_W + 1)'(a));
-    if (int'(sum) > LLR_MAX) begin
-      return llr_t'(LLR_MAX);
-    end else if (int'(sum) < -LLR_MAX) begin
-      return llr_t'(-LLR_MAX);
-    end
-    return llr_t'(sum);
   endfunction
 
   logic [LOG_N_W-1:0] write_stage;
@@ -104,42 +72,20 @@ module bng_sc_lanes
   llr_t [L-1:0][LANE_ELEMS-1:0] copy_a;
   llr_t [L-1:0][LANE_ELEMS-1:0] copy_b;
 
+  // Each lane writes its own copy only
   for (genvar w = 0; w < L; w++) begin : gen_copy
-    llr_t [ StoreLlrs-1:0] store_q;
-    llr_t [LANE_ELEMS-1:0] read_a;
-    llr_t [LANE_ELEMS-1:0] read_b;
-
-    // Read port, one-hot over (stage, chunk)
-    always_comb begin
-      read_a = '0;
-      read_b = '0;
-      for (int unsigned s = 1; s <= TopStage; s++) begin
-        for (int unsigned c = 0; c < stage_chunks(s); c++) begin
-          for (int unsigned e = 0; e < LANE_ELEMS; e++) begin
-            if ((LANE_ELEMS * c + e < 2 ** (s - 1)) && (int'(step_stage_i) == s) && (int'(step_chunk_i) == c)) begin
-              read_a[e] = store_q[stage_base(s)+LANE_ELEMS*c+e];
-              read_b[e] = store_q[stage_base(s)+2**(s-1)+LANE_ELEMS*c+e];
-            end
-          end
-        end
-      end
-    end
-
-    assign copy_a[w] = read_a;
-    assign copy_b[w] = read_b;
-
-    // Write port, own lane only
-    always_ff @(posedge clk_i) begin
-      if (write_en[w]) begin
-        for (int unsigned s = 1; s <= TopStage; s++) begin
-          for (int unsigned i = 0; i < 2 ** s; i++) begin
-            if ((int'(write_stage) == s) && (int'(step_chunk_i) == i / LANE_ELEMS)) begin
-              store_q[stage_base(s)+i] <= child_llr_o[w][i%LANE_ELEMS];
-            end
-          end
-        end
-      end
-    end
+    bng_sc_lane_copy u_copy (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .step_valid_i (step_valid_i),
+        .step_stage_i (step_stage_i),
+        .step_chunk_i (step_chunk_i),
+        .write_en_i   (write_en[w]),
+        .write_stage_i(write_stage),
+        .write_llr_i  (child_llr_o[w]),
+        .read_a_o     (copy_a[w]),
+        .read_b_o     (copy_b[w])
+    );
   end
 
   // ==========================================================================
@@ -202,32 +148,20 @@ module bng_sc_lanes
   // ==========================================================================
 
   for (genvar k = 0; k < L; k++) begin : gen_lane
-    llr_t [LANE_ELEMS-1:0] op_a;
-    llr_t [LANE_ELEMS-1:0] op_b;
-
-    always_comb begin
-      op_a = '0;
-      op_b = '0;
-      if (step_root_i) begin
-        op_a = chan_a;
-        op_b = chan_b;
-      end else begin
-        for (int unsigned w = 0; w < L; w++) begin
-          if (int'(read_copy[k]) == w) begin
-            op_a = copy_a[w];
-            op_b = copy_b[w];
-          end
-        end
-      end
-    end
-
-    for (genvar e = 0; e < LANE_ELEMS; e++) begin : gen_elem
-      assign child_llr_o[k][e] = step_right_i ? g_sum(
-          op_a[e], op_b[e], beta_i[k][e]
-      ) : f_min(
-          op_a[e], op_b[e]
-      );
-    end
+    bng_sc_lane_fg u_fg (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .step_valid_i(step_valid_i),
+        .step_right_i(step_right_i),
+        .step_root_i (step_root_i),
+        .read_copy_i (read_copy[k]),
+        .copy_a_i    (copy_a),
+        .copy_b_i    (copy_b),
+        .chan_a_i    (chan_a),
+        .chan_b_i    (chan_b),
+        .beta_i      (beta_i[k]),
+        .child_llr_o (child_llr_o[k])
+    );
   end
 
   // ==========================================================================

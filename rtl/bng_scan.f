@@ -38,6 +38,8 @@ rtl/bng_ratrec.sv
 rtl/bng_sc_label.sv
 rtl/bng_chanbuf.sv
 rtl/bng_sc_ctrl.sv
+rtl/bng_sc_lane_copy.sv
+rtl/bng_sc_lane_fg.sv
 rtl/bng_sc_lanes.sv
 rtl/bng_sc_reduce.sv
 rtl/bng_sc_order.sv

@@ -16,12 +16,6 @@ SYN_DFF_LIB := $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYN_MACROS  := $(SYN_LIB_DIR)/fakeram7_2048x39.lib
 SYN_STD     := $(patsubst $(SYN_LIB_DIR)/%.gz,$(SYN_OUT)/lib/%,$(SYN_STD_GZ)) $(SYN_DFF_LIB)
 
-# The whole ue build does not finish within this machine's time, so the front
-# end (bng_top with the core as a black box) and the core run apart. Any
-# other TOP runs alone.
-SYN_PARTS        := $(if $(filter bng_top,$(TOP)),bng_top bng_core,$(TOP))
-SYN_BOX_bng_top  := bng_core
-
 SYN_ENV = TMPDIR=/tmp FILE_LIST=$(FILE_LIST) CLOCK_PERIOD=$(SYN_PERIOD) STD_LIBS="$(SYN_STD)" \
           DFF_LIB=$(SYN_DFF_LIB) MACRO_LIBS="$(SYN_MACROS)"
 
@@ -33,15 +27,11 @@ $(SYN_OUT)/lib/%.lib: $(SYN_LIB_DIR)/%.lib.gz
 
 synth: variant-check $(SYN_STD)
 	@for tool in yosys sta; do command -v $$tool > /dev/null || { echo "synth: $$tool not found" >&2; exit 1; }; done
-	@for part in $(SYN_PARTS); do \
-	  out=$(SYN_OUT)/$$part; mkdir -p $$out; \
-	  box=""; $(foreach part,$(SYN_PARTS),if [ $$part = $(part) ]; then box="$(SYN_BOX_$(part))"; fi;) \
-	  echo "synth: $(VARIANT) yosys, top $$part$${box:+, black box $$box}, log in $$out/yosys.log"; \
-	  $(SYN_ENV) TOP=$$part SYN_OUT=$$out BLACKBOX="$$box" yosys -q -l $$out/yosys.log -c syn/synth.tcl; \
-	  echo "synth: $(VARIANT) sta at $(SYN_PERIOD) ps, slow corner, top $$part"; \
-	  $(SYN_ENV) TOP=$$part SYN_OUT=$$out sta -no_init -no_splash -exit syn/sta.tcl > $$out/sta.log 2>&1 || \
-	    { tail -n 20 $$out/sta.log; exit 1; }; \
-	done
-	@for part in $(SYN_PARTS); do \
-	  echo "synth: $$part"; sed 's/^/  /' $(SYN_OUT)/$$part/timing.rpt $(SYN_OUT)/$$part/units.rpt; \
-	done
+	@mkdir -p $(SYN_OUT)/$(TOP)
+	@echo "synth: $(VARIANT) yosys, top $(TOP), log in $(SYN_OUT)/$(TOP)/yosys.log"
+	@$(SYN_ENV) TOP=$(TOP) SYN_OUT=$(SYN_OUT)/$(TOP) yosys -q -l $(SYN_OUT)/$(TOP)/yosys.log -c syn/synth.tcl
+	@echo "synth: $(VARIANT) sta at $(SYN_PERIOD) ps, slow corner, top $(TOP)"
+	@$(SYN_ENV) TOP=$(TOP) SYN_OUT=$(SYN_OUT)/$(TOP) sta -no_init -no_splash -exit syn/sta.tcl \
+	  > $(SYN_OUT)/$(TOP)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/$(TOP)/sta.log; exit 1; }
+	@echo "synth: $(TOP)"
+	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/timing.rpt $(SYN_OUT)/$(TOP)/units.rpt

@@ -11,7 +11,6 @@ set period    $::env(CLOCK_PERIOD)
 set std_libs  $::env(STD_LIBS)
 set dff_lib   $::env(DFF_LIB)
 set macro_lib $::env(MACRO_LIBS)
-set blackbox  $::env(BLACKBOX)
 
 # Cells kept out of mapping
 # Fractional drive strengths crowd the rows, and scan and clock-gate cells are
@@ -30,13 +29,8 @@ foreach lib [concat $std_libs $macro_lib] {
   read_liberty -lib $lib
 }
 
-# Modules in BLACKBOX are synthesized in a run of their own
-set slang_boxes {}
-foreach module [concat fakeram7_2048x39 $blackbox] {
-  lappend slang_boxes --blackboxed-module $module
-}
-read_slang -D SYNTHESIS -D BNG_RAM_MACRO --keep-hierarchy --ignore-assertions {*}$slang_boxes \
-  -f $file_list syn/bng_ram_macro_2048x48.sv --top $top
+read_slang -D SYNTHESIS -D BNG_RAM_MACRO --keep-hierarchy --ignore-assertions \
+  --blackboxed-module fakeram7_2048x39 -f $file_list syn/bng_ram_macro_2048x48.sv --top $top
 setattr -unset init
 hierarchy -check -top $top
 
@@ -63,8 +57,7 @@ setundef -zero
 # Module ports are seen as driven by a two-times buffer and as loaded by four
 # buffer inputs, so high fanout inside every unit is buffered here. One
 # restructuring round only, and sizing stops at the clock period or after a
-# few minutes per module, because the full script ran for more than an hour
-# on the lanes alone.
+# few minutes per module, so the two cores map in about half an hour.
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
@@ -123,17 +116,3 @@ puts $units [format "%-56s %9d %11.1f" total $total_cells $total_area]
 close $units
 
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
-
-# OpenSTA reads no parameters on an instance of an undefined module, so they
-# are dropped from the black boxes, whose timing is taken in their own run
-if {$blackbox ne ""} {
-  set file [open $out/$top.v r]
-  set netlist [read $file]
-  close $file
-  foreach module $blackbox {
-    regsub -all "\n  $module #\\(\n(    \\.\\w+\\(\[^\n\]*\\),?\n)*  \\) " $netlist "\n  $module " netlist
-  }
-  set file [open $out/$top.v w]
-  puts -nonewline $file $netlist
-  close $file
-}
