@@ -2,10 +2,11 @@
 # Makefile : lint, elaboration, tests and generated tables
 # ============================================================================
 
-VARIANT ?= ue
-SEED    ?= 7
-BUILD   ?= build
-PYTHON  ?= python3
+VARIANT  ?= ue
+SEED     ?= 7
+BUILD    ?= build
+PYTHON   ?= python3
+SIM_ARGS ?=
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -26,8 +27,29 @@ TOP    ?= $(if $(wildcard rtl/bng_top.sv),bng_top,$(MODULES))
 CRC_GEN := rtl/gen/gen_crc_tables.py
 CRC_PKG := rtl/bng_crc_tables_pkg.sv
 
-# Test sub-targets run by make test, each logging under $(BUILD)/test
-TESTS := test-tables
+# Test sub-targets run by make test, each logging under $(BUILD)/test. Each
+# one's output, result and seed is kept in TEST_STATUS, which the mutant
+# runs of CI read in place of running the unmutated tree again. TEST_JOBS
+# above 1 runs sub-targets side by side, the longest first, and is safe
+# only once every model they need is built.
+TESTS       := test-tables
+TEST_STATUS  = $(BUILD)/test/status-$(VARIANT)
+TEST_JOBS   ?= 1
+TEST_LONG   := test-top test-list-sort test-chain test-core test-noiseless test-peer test-dpi
+
+# Compiler cache of the Verilator builds, used when OBJCACHE=ccache. Paths
+# inside the tree are hashed relative to it, so a copy of the tree hits the
+# entries of the original, and the precompiled header of the Verilator
+# builds is allowed. Verilator then writes one object per C++ file instead
+# of a few large groups, so a one-line change recompiles only the files it
+# touches.
+OBJCACHE ?=
+ifneq ($(OBJCACHE),)
+export OBJCACHE
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+VERILATOR_GROUPS         := --output-groups 0
+endif
 
 include model/model.mk
 
@@ -69,16 +91,29 @@ elab-build: variant-check
 # Tests
 # ----------------------------------------------------------------------------
 
+# Each sub-target's output is printed whole when it ends, under a lock so
+# that parallel ones do not interleave
+TEST_ORDER = $(foreach test,$(TEST_LONG),$(filter $(test),$(TESTS))) $(filter-out $(TEST_LONG),$(TESTS))
+TEST_ONE   = log=$(TEST_STATUS)/$$1.log; \
+             if $(MAKE) --no-print-directory $$1 > $$log 2>&1; then verdict=pass; \
+             else verdict=fail; echo "test: $$1 FAILED" >> $$log; fi; \
+             echo "$$verdict $(SEED)" > $(TEST_STATUS)/$$1; \
+             flock $(TEST_STATUS)/lock cat $$log
+
 test: variant-check
-	@pass=0; fail=0; \
+	@rm -rf $(TEST_STATUS) && mkdir -p $(TEST_STATUS)
+	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -n 1 bash -c '$(TEST_ONE)' test
+	@pass=0; fail=0; failed=""; \
 	for test in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$test; then \
+	  read -r verdict seed 2>/dev/null < $(TEST_STATUS)/$$test || verdict=none; \
+	  if [ $$verdict = pass ]; then \
 	    pass=$$((pass + 1)); \
 	  else \
-	    fail=$$((fail + 1)); echo "test: $$test FAILED"; \
+	    fail=$$((fail + 1)); failed="$$failed $$test"; \
 	  fi; \
 	done; \
-	echo "test: $$pass passed, $$fail failed"; \
+	echo "test: $$pass passed, $$fail failed$${failed:+:}$$failed"; \
+	touch $(TEST_STATUS)/done; \
 	[ $$fail -eq 0 ]
 
 test-tables:
@@ -115,8 +150,14 @@ include dv/sched/sched.mk
 include dv/top/top.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-sched-scan test-top
+
+# The unit and core testbench models of make test, built ahead of it in CI
+.PHONY: bench-build
+bench-build: $(CORE_BIN) $(CRC_BIN) $(LAG_BIN) $(LIST_SORT_BIN) $(LIST_BIN) $(RATREC_BIN) $(SCHED_BIN)
 
 # The scan build's top-level tests. The model and unit tests, test-crc-scan
 # and test-sched-scan included, do not depend on VARIANT and run with the ue

@@ -13,7 +13,7 @@ DV_RTL        := $(filter %.sv,$(shell sed 's://.*::' $(DV_RTL_LIST) 2>/dev/null
 
 # Modules missing from the file list are found through +incdir+rtl, so every
 # RTL file is a prerequisite
-DV_RTL_DEPS   := $(DV_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh)
+DV_RTL_DEPS   := $(DV_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh dv/formal/*.sv dv/formal/*.svh dv/formal/*.f)
 
 # The package goes first when the file list does not name it
 DV_PKG        := $(if $(filter rtl/bng_pkg.sv,$(DV_RTL)),,rtl/bng_pkg.sv)
@@ -24,18 +24,22 @@ DV_COMMON     := dv/common/bng_tb_pkg.sv dv/common/bng_tb_clock.sv
 # few very large C++ functions, and splitting them halves the build time.
 DV_JOBS       ?= 0
 DV_VERILATOR  := verilator --binary --timing --assert -Wall -Wno-fatal \
-                 --x-assign unique --x-initial unique --timescale 1ps/1ps -j $(DV_JOBS) \
+                 --x-assign unique --x-initial unique --timescale 1ps/1ps -j $(DV_JOBS) $(VERILATOR_GROUPS) \
                  --output-split 3000 --output-split-cfuncs 300 \
-                 rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST)
+                 rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST) -f dv/formal/bng_fv.f
 
 CORE_DIR      := $(DV_DIR)/tb_core
 CORE_BIN      := $(CORE_DIR)/Vtb_core
 CORE_TB       := dv/common/bng_dpi_pkg.sv $(DV_COMMON) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv
 
-# Tests run by make test-core, each on CORE_SEED
-CORE_TESTS    := random corners noiseless early leaves dr4 lag b2b reset
-CORE_SEED     ?= $(SEED)
-CORE_RUN      := +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED) +seed=$(CORE_SEED)
+# Tests run by make test-core, each on CORE_SEED, CORE_JOBS at a time.
+# CORE_STOP_ON_FAIL starts no test after the first failure, as the mutant
+# runs do.
+CORE_TESTS        := random corners noiseless early leaves dr4 lag b2b reset
+CORE_SEED         ?= $(SEED)
+CORE_RUN          := +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED) +seed=$(CORE_SEED)
+CORE_JOBS         ?= $(shell nproc)
+CORE_STOP_ON_FAIL ?=
 
 .PHONY: test-core core-cycles core-sweep
 
@@ -55,15 +59,28 @@ $(CORE_BIN): $(CORE_TB) $(DV_RTL_DEPS) dv/common/dv.vlt dv/core/core.mk | $(MODE
 # Tests
 # ----------------------------------------------------------------------------
 
+# Each test leaves PASS, FAIL or SKIPPED in CORE_DIR/runs/<test>, and the
+# results are printed in list order. A test with no result counts as failed.
+CORE_ONE = if [ -n "$(CORE_STOP_ON_FAIL)" ] && [ -e $(CORE_DIR)/runs/stop ]; then \
+             echo SKIPPED > $(CORE_DIR)/runs/$$1; exit 0; fi; \
+           log=$(CORE_DIR)/$$1.log; \
+           if $(CORE_BIN) +test=$$1 $(CORE_RUN) $(SIM_ARGS) > $$log 2>&1 && grep -q "^tb_core: PASS" $$log; then \
+             echo PASS > $(CORE_DIR)/runs/$$1; \
+           else echo FAIL > $(CORE_DIR)/runs/$$1; touch $(CORE_DIR)/runs/stop; fi
+
 test-core: $(CORE_BIN)
+	@rm -rf $(CORE_DIR)/runs && mkdir -p $(CORE_DIR)/runs
+	@printf '%s\n' $(CORE_TESTS) | xargs -P $(CORE_JOBS) -n 1 bash -c '$(CORE_ONE)' test
 	@failed=0; \
 	for test in $(CORE_TESTS); do \
 	  log=$(CORE_DIR)/$$test.log; \
-	  if $(CORE_BIN) +test=$$test $(CORE_RUN) > $$log 2>&1 && grep -q '^tb_core: PASS' $$log; then \
-	    grep '^tb_core: PASS' $$log; \
-	  else \
-	    failed=$$((failed + 1)); echo "tb_core: $$test FAILED, see $$log"; grep -m 4 'FAIL' $$log || tail -n 5 $$log; \
-	  fi; \
+	  case $$(cat $(CORE_DIR)/runs/$$test 2>/dev/null || echo none) in \
+	    PASS) grep '^tb_core: PASS' $$log ;; \
+	    SKIPPED) echo "tb_core: $$test not run, stopped at the first failure" ;; \
+	    FAIL) failed=$$((failed + 1)); echo "tb_core: $$test FAILED, see $$log"; \
+	          grep -m 4 'FAIL' $$log || tail -n 5 $$log ;; \
+	    *) failed=$$((failed + 1)); echo "tb_core: $$test FAILED, no result" ;; \
+	  esac; \
 	done; \
 	[ $$failed -eq 0 ]
 
@@ -72,7 +89,7 @@ test-core: $(CORE_BIN)
 # ----------------------------------------------------------------------------
 
 core-cycles: $(CORE_BIN)
-	@$(CORE_BIN) +test=cycles $(CORE_RUN) > $(CORE_DIR)/cycles.log 2>&1 || { tail -n 5 $(CORE_DIR)/cycles.log; exit 1; }
+	@$(CORE_BIN) +test=cycles $(CORE_RUN) $(SIM_ARGS) > $(CORE_DIR)/cycles.log 2>&1 || { tail -n 5 $(CORE_DIR)/cycles.log; exit 1; }
 	@grep -q '^tb_core: PASS' $(CORE_DIR)/cycles.log
 	@sed -n 's/^core-cycles: //p' $(CORE_DIR)/cycles.log
 
@@ -96,7 +113,7 @@ SWEEP_LOG        ?= $(CORE_DIR)/sweep-$(SWEEP_A)-$(SWEEP_E)-$(SWEEP_SNR)-$(SWEEP
 core-sweep: $(CORE_BIN)
 	@$(CORE_BIN) +test=sweep $(CORE_RUN) +a=$(SWEEP_A) +e=$(SWEEP_E) +snr=$(SWEEP_SNR) \
 	  +frames=$(SWEEP_FRAMES) +first_seed=$(SWEEP_FIRST_SEED) +flags=$(SWEEP_FLAGS) \
-	  +rntis=$(SWEEP_RNTIS) +rnti=$(SWEEP_RNTI) > $(SWEEP_LOG) 2>&1 || { tail -n 5 $(SWEEP_LOG); exit 1; }
+	  +rntis=$(SWEEP_RNTIS) +rnti=$(SWEEP_RNTI) $(SIM_ARGS) > $(SWEEP_LOG) 2>&1 || { tail -n 5 $(SWEEP_LOG); exit 1; }
 	@grep -q '^tb_core: PASS' $(SWEEP_LOG)
 	@grep '^sweep:' $(SWEEP_LOG)
 
@@ -113,6 +130,6 @@ VECTOR_LOG    ?= $(CORE_DIR)/vectors-$(notdir $(VECTORS)).log
 core-vectors: $(CORE_BIN)
 	@[ -n "$(VECTORS)" ] && [ -f "$(VECTORS)" ] || { echo "core-vectors: VECTORS=<file> not found" >&2; exit 1; }
 	@$(CORE_BIN) +test=vectors $(CORE_RUN) +vectors=$(VECTORS) +rntis=$(VECTOR_RNTIS) \
-	  $(if $(filter -1,$(VECTOR_FRAMES)),,+frames=$(VECTOR_FRAMES)) > $(VECTOR_LOG) 2>&1 || { tail -n 5 $(VECTOR_LOG); exit 1; }
+	  $(if $(filter -1,$(VECTOR_FRAMES)),,+frames=$(VECTOR_FRAMES)) $(SIM_ARGS) > $(VECTOR_LOG) 2>&1 || { tail -n 5 $(VECTOR_LOG); exit 1; }
 	@grep -q '^tb_core: PASS' $(VECTOR_LOG)
 	@grep '^vectors:' $(VECTOR_LOG)

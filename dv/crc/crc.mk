@@ -34,7 +34,7 @@ $(CRC_BIN): $(CRC_TB) $(CRC_RTL_LIST) $(DV_RTL_DEPS) dv/common/dv.vlt dv/crc/crc
 test-crc-scan: $(CRC_BIN)
 	@log=$(CRC_DIR)/scan.log; \
 	if $(CRC_BIN) +seed=$(CRC_SEED) +jobs=$(CRC_JOBS) +verilator+rand+reset+2 \
-	     +verilator+seed+$(CRC_SEED) > $$log 2>&1 && grep -q '^tb_crc_scan: PASS' $$log; then \
+	     +verilator+seed+$(CRC_SEED) $(SIM_ARGS) > $$log 2>&1 && grep -q '^tb_crc_scan: PASS' $$log; then \
 	  grep '^tb_crc_scan: PASS' $$log; \
 	else \
 	  echo "tb_crc_scan: FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; exit 1; \
@@ -60,7 +60,7 @@ $(LAG_BIN): $(LAG_TB) $(CRC_RTL_LIST) $(DV_RTL_DEPS) dv/common/dv.vlt dv/crc/crc
 test-crc-lag: $(LAG_BIN)
 	@log=$(CRC_DIR)/lag.log; \
 	if $(LAG_BIN) +seed=$(CRC_SEED) +decodes=$(LAG_DECODES) +verilator+rand+reset+2 \
-	     +verilator+seed+$(CRC_SEED) > $$log 2>&1 && grep -q '^tb_crc_lag: PASS' $$log; then \
+	     +verilator+seed+$(CRC_SEED) $(SIM_ARGS) > $$log 2>&1 && grep -q '^tb_crc_lag: PASS' $$log; then \
 	  grep '^tb_crc_lag: PASS' $$log; \
 	else \
 	  echo "tb_crc_lag: FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; exit 1; \

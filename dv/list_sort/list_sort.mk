@@ -36,7 +36,7 @@ test-list-sort: $(LIST_SORT_BIN) $(LIST_BIN)
 	@failed=0; \
 	for bench in tb_list_sort tb_list; do \
 	  dir=$(DV_DIR)/$$bench; log=$$dir/test.log; \
-	  if $$dir/V$$bench $(LIST_RUN) > $$log 2>&1 && grep -q "^$$bench: PASS" $$log; then \
+	  if $$dir/V$$bench $(LIST_RUN) $(SIM_ARGS) > $$log 2>&1 && grep -q "^$$bench: PASS" $$log; then \
 	    grep "^$$bench:" $$log; \
 	  else \
 	    failed=$$((failed + 1)); echo "$$bench: FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; \

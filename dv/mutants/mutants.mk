@@ -10,12 +10,17 @@ MUTANT_BUILD   := $(BUILD)/mutants
 MUTANT_SEED    ?= 1
 MUTANT_JOBS    ?= $(shell nproc)
 # Wall-clock limit of each build and test step. A mutant that stops an
-# occasion from ending is caught by the top-level testbench's watchdog of
-# 1,000,000 cycles, which can take several minutes on a loaded machine.
+# occasion from ending is caught by the top-level testbench's occasion
+# watchdog, or at the latest by its test watchdog of 1,000,000 cycles, which
+# can take several minutes on a loaded machine.
 MUTANT_TIMEOUT ?= 3600
 
 # Rows to run, all when empty
 MUTANT_IDS     ?=
+
+# Folder of make test's results on this tree and SEED. When set, they stand
+# in for the unmutated runs, which then repeat no test that CI has run.
+MUTANT_BASE_FROM ?=
 
 # ----------------------------------------------------------------------------
 # Units
@@ -25,7 +30,8 @@ MUTANT_UNITS := bng_sc bng_list bng_crc bng_core bng_ingress bng_ratrec bng_sche
                 bng_dma bng_rntirec
 
 # Files of each unit. FILE=TEST sends that file's rows to another test.
-MUTANT_FILES_bng_sc      := rtl/bng_sc.sv rtl/bng_sc_ctrl.sv rtl/bng_sc_lanes.sv rtl/bng_sc_leaf.sv \
+MUTANT_FILES_bng_sc      := rtl/bng_sc.sv rtl/bng_sc_ctrl.sv rtl/bng_sc_lanes.sv rtl/bng_sc_lane_copy.sv \
+                            rtl/bng_sc_lane_fg.sv rtl/bng_sc_leaf.sv \
                             rtl/bng_sc_label.sv rtl/bng_sc_order.sv rtl/bng_sc_reduce.sv
 MUTANT_FILES_bng_list    := rtl/bng_list.sv rtl/bng_psum.sv rtl/bng_list_sort.sv=test-list-sort
 MUTANT_FILES_bng_crc     := rtl/bng_crc.sv rtl/bng_crc_table.sv rtl/bng_crc_queue.sv \
@@ -83,6 +89,7 @@ MUTANT_STEPS := test-top=test-top-build \
                 test-ratrec-cycles=$(patsubst $(BUILD)/%,build/%,$(RATREC_BIN)) \
                 test-list-sort=$(patsubst $(BUILD)/%,build/%,$(LIST_SORT_BIN)) \
                 test-crc-scan=$(patsubst $(BUILD)/%,build/%,$(CRC_BIN)) \
+                test-crc-lag=$(patsubst $(BUILD)/%,build/%,$(LAG_BIN)) \
                 test-sched-scan=$(patsubst $(BUILD)/%,build/%,$(SCHED_BIN))
 
 # Model folders of each test under BUILD, comma separated, which the
@@ -90,7 +97,8 @@ MUTANT_STEPS := test-top=test-top-build \
 MUTANT_REUSE := test-top=$(patsubst $(BUILD)/%,%,$(TOP_BUILD)) \
                 test-core=$(patsubst $(BUILD)/%,%,$(CORE_DIR)) \
                 test-ratrec-cycles=$(patsubst $(BUILD)/%,%,$(RATREC_DIR)) \
-                test-list-sort=$(patsubst $(BUILD)/%,%,$(LIST_SORT_DIR)),$(patsubst $(BUILD)/%,%,$(LIST_DIR))
+                test-list-sort=$(patsubst $(BUILD)/%,%,$(LIST_SORT_DIR)),$(patsubst $(BUILD)/%,%,$(LIST_DIR)) \
+                test-crc-lag=$(patsubst $(BUILD)/%,%,$(CRC_DIR))/tb_crc_lag
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -101,7 +109,7 @@ MUTANT_REUSE := test-top=$(patsubst $(BUILD)/%,%,$(TOP_BUILD)) \
 mutants:
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_SEED_RUN=$(SEED) MUTANT_STEPS="$(MUTANT_STEPS)" \
-	  MUTANT_MAIN_BUILD=$(BUILD) MUTANT_REUSE="$(MUTANT_REUSE)" \
+	  MUTANT_MAIN_BUILD=$(BUILD) MUTANT_REUSE="$(MUTANT_REUSE)" MUTANT_BASE_FROM=$(MUTANT_BASE_FROM) \
 	  MUTANT_UNITS="$(MUTANT_UNITS)" \
 	  MUTANT_RUN_UNITS="$(foreach unit,$(MUTANT_UNITS),$(if $(filter yes,$(MUTANT_RUN_$(unit))),$(unit)))" \
 	  dv/mutants/run.sh $(MUTANT_IDS)

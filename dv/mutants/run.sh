@@ -18,6 +18,15 @@ limit=${MUTANT_TIMEOUT:-900}
 seed=${MUTANT_SEED_RUN:-7}
 snapshot=$out/snapshot
 main_build=${MUTANT_MAIN_BUILD:-build}
+eqy_jobs=${MUTANT_EQY_JOBS:-$jobs}
+
+# Results of make test on this tree and seed, used in place of the
+# unmutated runs when set
+base_from=${MUTANT_BASE_FROM:-}
+
+# Each copy runs its tests one at a time and stops at the first failure,
+# because the mutant runs already fill every core
+test_flags=(TOP_JOBS=1 CORE_JOBS=1 TOP_STOP_ON_FAIL=1 CORE_STOP_ON_FAIL=1)
 
 # Build steps in the order their jobs start, slowest first
 declare -A step=()
@@ -50,10 +59,11 @@ find_line() {
   ' "$file"
 }
 
-# Equivalence of a copy and the snapshot by eqy, on one module. Registers
-# (_q) and ports are matched by name, so each proof is the logic between them.
-# Wires named after "cut" become matched inputs on both sides. This is sound
-# only for wires upstream of the changed line, whose drivers are the same.
+# Equivalence of a copy and the snapshot by eqy, on one module, started in
+# the background. Registers (_q) and ports are matched by name, so each
+# proof is the logic between them. Wires named after "cut" become matched
+# inputs on both sides. This is sound only for wires upstream of the changed
+# line, whose drivers are the same.
 prove_equivalent() {
   local dir=$1 top=$2 work=$1/eqy side root pattern
   local cuts="" matches=""
@@ -102,7 +112,10 @@ depth 2
 engine abc pdr
 EOF
 
-  (cd "$work" && timeout -k 10 "$limit" eqy -f -j 4 equiv.eqy > eqy.log 2>&1)
+  # Run in the background, where the exec leaves the caller the pid of
+  # timeout, which passes a kill on to the whole proof
+  cd "$work"
+  exec timeout -k 10 "$limit" eqy -f -j "$eqy_jobs" equiv.eqy > eqy.log 2>&1
 }
 
 # ============================================================================
@@ -126,6 +139,12 @@ run_one() {
   fi
 
   report() { printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$place" "$1" "${2:0:160}" > "$result"; }
+  stop_prover() {
+    if [[ -n $prover ]]; then
+      kill -- "$prover" 2> /dev/null || true
+      wait "$prover" 2> /dev/null || true
+    fi
+  }
 
   rm -rf -- "$dir"
   mkdir -p "$dir"
@@ -167,23 +186,37 @@ run_one() {
     return
   fi
 
+  # A row noted as equivalent is expected to survive its test, so its proof
+  # runs beside the build and the test instead of after them
+  local proof=() prover=""
+  if [[ $id != base && $note == "equivalent: eqy "* ]]; then
+    read -r -a proof <<< "${note#equivalent: eqy }"
+    prove_equivalent "$dir" "${proof[@]}" &
+    prover=$!
+  fi
+
   # Build step, then the test. Variables of the calling make stay out.
   started=$SECONDS
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS -u MAKEOVERRIDES \
     timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD=build SEED="$seed" "$target" \
     > "$dir/mutant-build.log" 2>&1 && status=0 || status=$?
   if ((status == 124 || status == 137)); then
+    stop_prover
     report "timed out" "build step passed ${limit}s"
     return
   elif ((status != 0)); then
+    stop_prover
     report "does not build" "$(grep -m 1 -E '%Error|error' "$dir/mutant-build.log" || tail -n 1 "$dir/mutant-build.log")"
     return
   fi
 
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS -u MAKEOVERRIDES \
-    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD=build SEED="$seed" TOP_STOP_ON_FAIL=1 "$test" \
+    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD=build SEED="$seed" "${test_flags[@]}" "$test" \
     > "$dir/mutant-test.log" 2>&1 && status=0 || status=$?
   detail="$test, $((SECONDS - started))s"
+  if ((status != 0)); then
+    stop_prover
+  fi
 
   if ((status == 124 || status == 137)); then
     report "timed out" "$test ran past ${limit}s"
@@ -192,9 +225,8 @@ run_one() {
       report "passes" "$detail"
     elif [[ $note == waived:* ]]; then
       report "waived" "${note#waived: }"
-    elif [[ $note == "equivalent: eqy "* ]]; then
-      read -r -a proof <<< "${note#equivalent: eqy }"
-      if prove_equivalent "$dir" "${proof[@]}"; then
+    elif [[ -n $prover ]]; then
+      if wait "$prover"; then
         report "equivalent" "eqy proves ${proof[0]} unchanged, $((SECONDS - started))s"
       else
         report "SURVIVED" "$detail, eqy does not prove it equivalent, see $dir/eqy"
@@ -207,9 +239,9 @@ run_one() {
   elif [[ $id == base ]]; then
     report "FAILS" "$test fails without a mutant, see $dir/mutant-test.log"
   else
-    report "killed" "$(awk '
+    report "killed" "$((SECONDS - started))s, $(awk '
       function flush() { if (best == "") best = first; if (best != "") { print name best; done = 1; exit } }
-      /FAILED, see/ { flush(); name = ($2 == "FAILED,") ? "" : $2 ": "; first = ""; next }
+      /FAILED, see|FAIL, [0-9]+ s, see/ { flush(); name = ($2 == "FAILED,") ? "" : $2 ": "; first = ""; next }
       /^make/ { next }
       /FAIL cycle|%Error|%Fatal|ERROR/ && best == "" { best = $0 }
       /FAIL/ && first == "" { first = $0 }
@@ -285,16 +317,45 @@ rsync -a --delete --exclude=/.git --exclude=/build --exclude=/model/build --excl
 
 echo "mutants: ${#to_run[@]} to run, ${#waiting[@]} not yet run, $jobs at a time, seed $seed, copies in $out"
 
-# Unmutated copies first, then rows by the rank of their build step, so the
-# slowest builds do not start last
+# Rows with an equivalence proof first, because the proof is the longest
+# job, then the unmutated copies unless make test stands in for them, then
+# the other rows by the rank of their build step, so the slowest builds do
+# not start last
 if ((${#to_run[@]} > 0)); then
   {
-    for test in $tests; do echo "${rank[$test]:-99} base:$test"; done | sort -s -n -k1,1 | cut -d' ' -f2
     for id in "${to_run[@]}"; do
-      test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
-      echo "${rank[$test]:-99} $id"
+      awk -F'\t' -v id="$id" '$1 == id && $9 ~ /^equivalent: eqy / { print id }' "$table"
+    done
+    if [[ -z $base_from ]]; then
+      for test in $tests; do echo "${rank[$test]:-99} base:$test"; done | sort -s -n -k1,1 | cut -d' ' -f2
+    fi
+    for id in "${to_run[@]}"; do
+      awk -F'\t' -v id="$id" '$1 == id && $9 !~ /^equivalent: eqy / { print $8 }' "$table" |
+        while read -r test; do echo "${rank[$test]:-99} $id"; done
     done | sort -s -n -k1,1 | cut -d' ' -f2
   } | xargs -P "$jobs" -I '{}' "$0" --one '{}'
+fi
+
+# Unmutated results from make test, which may still be running beside this
+# script. It touches done at its end, and a test it did not record, or
+# recorded on another seed, has no result.
+if [[ -n $base_from ]]; then
+  waited=0
+  while [[ ! -e $base_from/done ]] && ((waited < limit)); do
+    sleep 5
+    waited=$((waited + 5))
+  done
+  for test in $tests; do
+    result=$out/base-$test.result
+    read -r verdict base_seed < "$base_from/$test" 2> /dev/null || verdict=none
+    if [[ $verdict == pass && $base_seed == "$seed" ]]; then
+      printf 'base\t-\t-\tpasses\t%s in make test, seed %s\n' "$test" "$seed" > "$result"
+    elif [[ $verdict == fail && $base_seed == "$seed" ]]; then
+      printf 'base\t-\t-\tFAILS\t%s fails in make test, seed %s\n' "$test" "$seed" > "$result"
+    else
+      printf 'base\t-\t-\tno result\t%s not recorded in %s for seed %s\n' "$test" "$base_from" "$seed" > "$result"
+    fi
+  done
 fi
 
 # ============================================================================
@@ -364,7 +425,7 @@ for unit in ${MUTANT_UNITS:-}; do
 done
 
 summary=""
-for status in killed equivalent SURVIVED waived "not yet run" "does not build" "line gone" "timed out" "not applied" \
+for status in killed equivalent SURVIVED waived open "not yet run" "does not build" "line gone" "timed out" "not applied" \
   "no build step" "no result"; do
   if ((${count[$status]:-0} > 0)); then
     summary+="${summary:+, }${count[$status]} $status"

@@ -26,7 +26,7 @@ test-ratrec: $(RATREC_BIN)
 	@failed=0; \
 	for test in $(RATREC_TESTS); do \
 	  log=$(RATREC_DIR)/$$test.log; \
-	  if $(RATREC_BIN) +test=$$test $(RATREC_RUN) > $$log 2>&1 && grep -q '^tb_ratrec: PASS' $$log; then \
+	  if $(RATREC_BIN) +test=$$test $(RATREC_RUN) $(SIM_ARGS) > $$log 2>&1 && grep -q '^tb_ratrec: PASS' $$log; then \
 	    grep '^tb_ratrec: PASS' $$log; \
 	  else \
 	    failed=$$((failed + 1)); echo "tb_ratrec: $$test FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; \
@@ -37,6 +37,6 @@ test-ratrec: $(RATREC_BIN)
 # Interval and latency of every job against E/8 + 16
 test-ratrec-cycles: $(RATREC_BIN)
 	@log=$(RATREC_DIR)/cycles.log; \
-	$(RATREC_BIN) +test=cycles $(RATREC_RUN) > $$log 2>&1 || true; \
+	$(RATREC_BIN) +test=cycles $(RATREC_RUN) $(SIM_ARGS) > $$log 2>&1 || true; \
 	grep -h '^tb_ratrec: cycles' $$log || true; \
 	grep -q '^tb_ratrec: PASS' $$log || { grep -m 3 'FAIL' $$log || tail -n 5 $$log; exit 1; }

@@ -20,7 +20,7 @@ $(SCHED_BIN): $(SCHED_TB) $(DV_RTL_DEPS) dv/common/dv.vlt dv/sched/sched.mk
 
 test-sched-scan: $(SCHED_BIN)
 	@log=$(SCHED_DIR)/test.log; \
-	if $(SCHED_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) > $$log 2>&1 && \
+	if $(SCHED_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(SIM_ARGS) > $$log 2>&1 && \
 	   grep -q '^tb_sched_scan: PASS' $$log; then \
 	  grep '^tb_sched_scan:' $$log; \
 	else \

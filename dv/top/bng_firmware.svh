@@ -36,6 +36,12 @@ class bng_firmware;
   int                early;
   longint unsigned   irq_cycle;
 
+  // Occasion watchdog
+  int                occasion_limit = 52000;
+  int                waited;
+  int                longest_wait;
+  bng_expect         timed;
+
   function new(virtual bng_apb_if vif, bng_apb_host apb, bng_axi_memory memory);
     this.vif = vif;
     this.apb = apb;
@@ -141,6 +147,33 @@ class bng_firmware;
     forever begin
       @(negedge vif.clk_i);
       if (serve && vif.rst_ni && vif.irq === 1'b1) service();
+    end
+  endtask
+
+  // The oldest open occasion must write its end record within
+  // occasion_limit cycles of becoming the oldest, four times the occasion
+  // latency target. Cycles in reset or with interrupt service off are not
+  // counted, because the test holds the block there on purpose. Returns once
+  // an occasion overruns, so the caller can end a hung test early.
+  task automatic watch();
+    forever begin
+      @(negedge vif.clk_i);
+      if (expected.size() == 0) begin
+        timed = null;
+        waited = 0;
+      end else begin
+        if (timed != expected[0]) begin
+          timed = expected[0];
+          waited = 0;
+        end
+        if (serve && vif.rst_ni) waited++;
+        if (waited > longest_wait) longest_wait = waited;
+        if (waited > occasion_limit) begin
+          bng_log::error($sformatf("occasion %0d: no end record %0d cycles after it became the oldest open",
+                                   timed.occasion, occasion_limit));
+          return;
+        end
+      end
     end
   endtask
 

@@ -126,7 +126,11 @@ module bng_top_tb #(
     automatic int     seed = plusarg_int("SEED", 7);
     automatic longint limit = longint'(plusarg_int("TIMEOUT", 1000000));
 
+    // Mutant runs stop at the first error, because any error fails the test
+    bng_log::max_errors = plusarg_int("MAX_ERRORS", bng_log::max_errors);
+
     env = new(rif, sif, pif, aif, longint'(seed));
+    env.fw.occasion_limit = plusarg_int("OCC_LIMIT", env.fw.occasion_limit);
     tests = new(env, longint'(seed));
     scan_tests = new(env, longint'(seed), ScanBuild);
     reg_tests = new(env, longint'(seed), ScanBuild);
@@ -144,10 +148,13 @@ module bng_top_tb #(
         env.cycles(int'(limit));
         bng_log::error($sformatf("test did not finish in %0d cycles", limit));
       end
+      env.fw.watch();
     join_any
     disable fork;
 
     env.cycles(20);
+    $display("WAIT %s longest occasion wait %0d cycles, limit %0d", name, env.fw.longest_wait,
+             env.fw.occasion_limit);
     if (env.open_count() != 0)
       bng_log::error($sformatf("%0d occasions still open at the end", env.open_count()));
     $display("TEST %s %s: %0d occasions closed, %0d records, %0d errors at cycle %0d", name,

@@ -60,10 +60,20 @@ TOP_SCAN        := $(if $(filter scan,$(VARIANT)),1,0)
 # Threads of the Verilator build, 0 for one per core
 TOP_BUILD_JOBS  ?= 0
 
-# Set to stop test-top at its first failure, as the mutant runs do
+# Runs of test-top at a time. TOP_STOP_ON_FAIL starts no run after the
+# first failure and stops each run at its first error, as the mutant runs
+# do, since any error fails the test.
+TOP_JOBS         ?= $(shell nproc)
 TOP_STOP_ON_FAIL ?=
+TOP_PLUSARGS     := $(if $(TOP_STOP_ON_FAIL),+MAX_ERRORS=1)
 
-TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) --timing --assert --timescale 1ps/1ps \
+# Runs that take longest start first, so a parallel test-top does not wait
+# on one of them at its end. A run that stops at the first failure keeps the
+# list order, which puts the short tests first.
+TOP_LONG_RUNS ?= latency fill_stall $(TOP_RANDOM_TEST) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS)) \
+                 ring_both abandon_idle reuse_rr_fill new_both_busy scan_limit scan_noise
+
+TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timing --assert --timescale 1ps/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module bng_top_tb -GNumCores=$(TOP_CORES) -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
   +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
@@ -91,9 +101,9 @@ top-model:
 	@$(MAKE) --no-print-directory -C model build/libbng_model.so MAKEOVERRIDES=
 
 $(TOP_SIM): $(TOP_REGS) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard $(TOP_RTL_LIST)) $(TOP_RTL_SOURCES) \
-            model/bng_occ.c model/bng_occ.h model/bng_occ_scan.c model/bng_occ_scan.h | top-model variant-check
+            $(wildcard dv/formal/*.sv dv/formal/*.svh dv/formal/*.f) model/bng_occ.c model/bng_occ.h model/bng_occ_scan.c model/bng_occ_scan.h | top-model variant-check
 	@mkdir -p $(TOP_BUILD)
-	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SOURCES) $(OCC_C) \
+	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) -f dv/formal/bng_fv.f $(TOP_TB_SOURCES) $(OCC_C) \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
 test-top-build: $(TOP_SIM)
@@ -105,25 +115,40 @@ test-top-build: $(TOP_SIM)
 # One run: $(call top_run,<run>) leaves the log in TOP_BUILD and fails
 # unless the simulator exits cleanly with a PASS line
 top_run = run=$(1); test=$${run%@*}; seed=$${run\#$$test}; seed=$${seed\#@}; seed=$${seed:-$(SEED)}; \
-  $(TOP_SIM) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+  $(TOP_SIM) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(TOP_PLUSARGS) $(SIM_ARGS) \
   > $(TOP_BUILD)/$$run.log 2>&1 && grep -q "^TEST $$test PASS" $(TOP_BUILD)/$$run.log
 
 test-top-%: $(TOP_SIM)
 	@status=0; $(call top_run,$*) || status=$$?; \
-	  grep -E '^(TEST|LATENCY)|ERROR|Assertion|%Error' $(TOP_BUILD)/$*.log | head -20; \
+	  grep -E '^(TEST|LATENCY|WAIT)|ERROR|Assertion|%Error' $(TOP_BUILD)/$*.log | head -20; \
 	  exit $$status
 
+# Each run leaves PASS or FAIL with its seconds, or SKIPPED, in
+# TOP_BUILD/runs/<run>, and the results are printed in list order once every
+# run has ended. A run with no result counts as failed.
+TOP_ORDER = $(if $(TOP_STOP_ON_FAIL),$(TOP_RUNS), \
+              $(foreach run,$(TOP_LONG_RUNS),$(filter $(run),$(TOP_RUNS))) $(filter-out $(TOP_LONG_RUNS),$(TOP_RUNS)))
+TOP_ONE   = if [ -n "$(TOP_STOP_ON_FAIL)" ] && [ -e $(TOP_BUILD)/runs/stop ]; then \
+              echo SKIPPED > $(TOP_BUILD)/runs/$$1; exit 0; fi; \
+            if $(call top_run,$$1); then echo "PASS $$SECONDS" > $(TOP_BUILD)/runs/$$1; \
+            else echo "FAIL $$SECONDS" > $(TOP_BUILD)/runs/$$1; touch $(TOP_BUILD)/runs/stop; fi
+
 test-top: $(TOP_SIM)
-	@pass=0; fail=0; failed=""; \
+	@rm -rf $(TOP_BUILD)/runs && mkdir -p $(TOP_BUILD)/runs
+	@printf '%s\n' $(TOP_ORDER) | xargs -P $(TOP_JOBS) -n 1 bash -c '$(TOP_ONE)' run
+	@pass=0; fail=0; skipped=0; failed=""; \
 	for each in $(TOP_RUNS); do \
-	  if $(call top_run,$$each); then \
-	    pass=$$((pass + 1)); echo "test-top: $$each PASS"; \
-	  else \
-	    fail=$$((fail + 1)); failed="$$failed $$each"; echo "test-top: $$each FAIL, see $(TOP_BUILD)/$$each.log"; \
-	    if [ -n "$(TOP_STOP_ON_FAIL)" ]; then break; fi; \
-	  fi; \
-	  grep -h '^LATENCY' $(TOP_BUILD)/$$each.log || true; \
+	  read -r result seconds 2>/dev/null < $(TOP_BUILD)/runs/$$each || result=none; \
+	  case $$result in \
+	    PASS) pass=$$((pass + 1)); echo "test-top: $$each PASS, $$seconds s" ;; \
+	    SKIPPED) skipped=$$((skipped + 1)); echo "test-top: $$each not run, stopped at the first failure" ;; \
+	    FAIL) fail=$$((fail + 1)); failed="$$failed $$each"; echo "test-top: $$each FAIL, $$seconds s, see $(TOP_BUILD)/$$each.log"; \
+	          grep -m 1 -E 'ERROR|%Error|%Fatal' $(TOP_BUILD)/$$each.log || true ;; \
+	    *) fail=$$((fail + 1)); failed="$$failed $$each"; echo "test-top: $$each FAIL, no result" ;; \
+	  esac; \
+	  grep -h '^LATENCY' $(TOP_BUILD)/$$each.log 2>/dev/null || true; \
 	done; \
+	[ $$skipped -eq 0 ] || failed="$$failed, $$skipped not run"; \
 	echo "test-top: $$pass passed, $$fail failed$${failed:+:}$$failed"; \
 	[ $$fail -eq 0 ]
 
@@ -135,7 +160,7 @@ test-top: $(TOP_SIM)
 lint-top: $(TOP_REGS) | variant-check
 	@verilator --lint-only -Wall -Wno-fatal --timing --assert --timescale 1ps/1ps \
 	  --top-module bng_top_tb -GScanBuild=$(TOP_SCAN) +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
-	  rtl/lint.vlt $(TOP_DIR)/top.vlt -f $(TOP_RTL_LIST) $(TOP_TB_SOURCES) \
+	  rtl/lint.vlt $(TOP_DIR)/top.vlt -f $(TOP_RTL_LIST) -f dv/formal/bng_fv.f $(TOP_TB_SOURCES) \
 	  > $(TOP_BUILD)/lint.log 2>&1 || { tail -20 $(TOP_BUILD)/lint.log; exit 1; }
 	@! grep -A2 -E '^%(Warning|Error)[^ ]*: *$(TOP_DIR)/' $(TOP_BUILD)/lint.log
 	@echo "lint-top: $(TOP_DIR) clean under -Wall"
