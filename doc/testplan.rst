@@ -304,7 +304,401 @@ start over eight back-to-back decodes, beside the model's step and round
 counts. It fails on a mismatch with the model and prints MISS when A = 140
 takes more than the 500-cycle budget.
 
-5. Planned Cases
+5. Coverage
+===========
+
+make coverage builds instrumented models of every testbench that make test
+simulates (tb_core, tb_crc_scan, tb_crc_lag, tb_list_sort, tb_list, tb_ratrec,
+tb_sched_scan and bng_top_tb in the ue and scan builds), runs the same tests
+on the same seed, merges the data files with verilator_coverage and reports
+line and branch coverage of each file in rtl/ and in total. The testbench
+files are left out of the figures. The models are built with Verilator's
+``--coverage-line`` and ``--coverage-user`` under ``$(BUILD)/coverage``, so
+they never replace the models that make test runs.
+
+The target fails when the line or branch total is below 90%, when a cover
+point is missed, when a test fails, when a test target leaves no data file,
+when verilator_coverage is missing, or when a line of the data file or of the
+exclusion list cannot be read. make coverage-report merges and reports the
+data of the last run again without running anything.
+
+5.1 Figures
+-----------
+
+Verilator records a count for every block of statements and for every arm of
+an ``if``, ``case`` and ``?:``. A source line is covered when a block or arm
+that contains it counted at least once, and a branch is an arm. Counts of
+every instance of a module and of both builds are added, so a line is covered
+when any instance reaches it.
+
+Combinational blocks are counted each time they are evaluated, whether or not
+their output is used in that cycle. A covered line of combinational logic
+therefore shows that it was evaluated, not that a test depended on it. The
+cover points of section 5.3 count the cases that matter in cycles where they
+take effect.
+
+5.2 Exclusions
+--------------
+
+Excluded code is listed in ``dv/coverage/exclusions.tsv``, one region a row
+with its reason. A row whose region is no longer found in its file, or holds
+no coverage point, fails the report. The rows fall into four groups:
+
+* Constant functions that build localparam tables, which run only at
+  elaboration.
+* Arms of a function that end in ``return``. Verilator 5.052 never counts such
+  an arm although it runs, so these arms are excluded and the behaviour is
+  checked by the tests the row names.
+* Defaults of state registers whose every encoding is a listed state, and the
+  lower clamp of n in the code set-up, which no valid job reaches because K is
+  at least 36.
+* Counter saturation, which needs 2^32 increments.
+
+Code that a test could reach is never excluded, even where no current test
+reaches it.
+
+5.3 Cover Points
+----------------
+
+The cover points below are concurrent cover properties in checkers bound into
+the RTL from ``dv/coverage/``, so tb_core and the unit testbenches count the
+points of the units they instantiate. The RTL's own ``BNG_COVER`` points are
+reported with them. Each is hit when its condition held in at least one cycle
+of any test.
+
+========================  ============================================  ==================
+Cover point               Condition                                     Intended test
+========================  ============================================  ==================
+RepeatAboveTwiceN         a job loaded with repetition and E > 2N       big_e
+PunctureAtBoundary        punctured job that one more payload bit       rm_boundary
+                          would shorten (16(K + 1) > 7E)
+ShortenAtBoundary         shortened job that one fewer payload bit      rm_boundary
+                          would puncture (16(K - 1) <= 7E)
+SmallestPayloadDetected   detection at A = 12                           payload_sizes
+LargestPayloadDetected    detection at A = 140                          payload_sizes
+SharedCceTwoLevels        two jobs of one occasion at different ALs     merge_share
+                          on overlapping CCEs
+NewOccasionMidSearch      abandoned end record after at least one       new_mid_search
+                          decode
+SaturatedBeat             accepted full beat whose eight LLRs all       saturated
+                          clip to +-31
+MergedCandidates          job loaded with more than one merged          merge_share
+                          candidate
+InvalidCandidate          end record with an invalid candidate          invalid
+CancelledGo               end record of a cancelled GO                  go_go_go
+AbortedOccasion           end record of an aborted occasion             abort_first
+AbortPendingGo            ABORT while a GO is pending                   abort_first
+ShortFill                 end record with SHORT_FILL                    short_fill
+ReuseGo                   end record of a reuse GO                      stale_fill
+ScanLimit                 end record with SCAN_LIMIT                    scan_limit
+GoRefused                 GO written while STATUS.GO_FULL is set        go_full
+NoValidRnti               job loaded with no valid RNTI                 rnti_slots
+DuplicateRnti             job loaded with two equal valid RNTIs         dup_rnti
+DetectionInSlot3          detection reported in RNTI slot 3             rnti_slots
+DetectionCore0            detection from core 0                         two_cores
+DetectionCore1            detection from core 1                         two_cores
+EarlyTermination          result of an early-terminated decode          none
+DetectionNegativeMargin   ue detection with a negative margin           none (missed)
+BothCoresOffer            both cores offer a result in one cycle        ring_both
+BothCoresFinishTogether   both cores raise a result in the same cycle   scan tests
+FillOverflow              fill past 16,384 LLRs                         overflow
+BeatDropped               beat dropped outside a fill                   no_marker
+FillCut                   fill cut by a new first beat                  cut_fill
+FirstBeatStalled          first beat held off by an owned buffer        fill_stall
+RingFullCoreStalled       ring full with a core result waiting          ring_full
+RingFullBothStalled       ring full with both core results waiting      ring_both
+WatermarkReached          ring at or above the watermark                small_ring
+SlaveError                SLVERR write response                         axi_error
+DecodeError               DECERR write response                         axi_error
+ApbError                  PSLVERR                                       reg_errors
+HaltedIdle                HALT set with the AXI master idle             reset_halt
+ResetMidFill              reset with a fill in progress                 reset_fill
+ResetMidBurst             reset with AWVALID or WVALID high             reset_both
+ResetMidDecode            reset with a core busy                        reset_decode
+ResetBothCoresBusy        reset with both cores busy                    reset_both
+LeafRate0                 rate-0 leaf                                   test-core
+LeafBit                   single-bit leaf                               test-core
+LeafRep                   repetition leaf                               test-core leaves
+LeafRate1                 rate-1 leaf                                   test-core leaves
+LeafSpc                   SPC leaf                                      test-core leaves
+LastCrcBitInWideLeaf      last leaf of a decode carries more than one   test-core dr4
+                          information bit, the last CRC bit among them
+FlaggedPathCompetes       selection where flagged and unflagged         test-core early
+                          parents both have survivors
+AllPathsFlagged           every path flagged                            test-core early
+RepetitionSumLargest      repetition sum of +124, the largest possible  test-core corners
+RepetitionSumSmallest     repetition sum of -124                        test-core corners
+ScanReported              scan result at or above SCAN_THRESHOLD        scan_rnti
+ScanBelowThreshold        unflagged scan result below SCAN_THRESHOLD    scan_threshold
+ScanNegativeMargin        unflagged scan result with a negative margin  scan_noise
+========================  ============================================  ==================
+
+The repetition sum never saturates, because E is at most four times N and the
+store holds 6-bit LLRs, so the largest sum is four times 31.
+
+5.4 Results
+-----------
+
+The table below gives the figures of make coverage on SEED = 7, after the
+exclusions of section 5.2.
+
+==========================  ===================  ===================
+File                        Lines                Branches
+==========================  ===================  ===================
+bng_chanbuf.sv              47 / 47 (100.0%)     26 / 26 (100.0%)
+bng_crc.sv                  130 / 132 (98.5%)    42 / 42 (100.0%)
+bng_crc_paths.sv            106 / 106 (100.0%)   20 / 20 (100.0%)
+bng_crc_queue.sv            67 / 67 (100.0%)     12 / 12 (100.0%)
+bng_crc_table.sv            51 / 51 (100.0%)     12 / 12 (100.0%)
+bng_dma.sv                  98 / 98 (100.0%)     24 / 24 (100.0%)
+bng_dma_format.sv           40 / 40 (100.0%)     12 / 12 (100.0%)
+bng_fifo.sv                 22 / 22 (100.0%)     16 / 16 (100.0%)
+bng_ingress.sv              73 / 73 (100.0%)     28 / 28 (100.0%)
+bng_list.sv                 89 / 89 (100.0%)     22 / 22 (100.0%)
+bng_list_sort.sv            52 / 52 (100.0%)     8 / 8 (100.0%)
+bng_psum.sv                 36 / 36 (100.0%)     12 / 12 (100.0%)
+bng_ram_sp.sv               6 / 6 (100.0%)       4 / 4 (100.0%)
+bng_ratrec.sv               128 / 128 (100.0%)   44 / 44 (100.0%)
+bng_ratrec_code.sv          65 / 65 (100.0%)     24 / 24 (100.0%)
+bng_ratrec_combine.sv       15 / 15 (100.0%)     2 / 2 (100.0%)
+bng_ratrec_deint.sv         40 / 40 (100.0%)     10 / 10 (100.0%)
+bng_ratrec_frozen.sv        53 / 53 (100.0%)     14 / 14 (100.0%)
+bng_regs.sv                 209 / 209 (100.0%)   56 / 56 (100.0%)
+bng_reset_sync.sv           5 / 5 (100.0%)       2 / 2 (100.0%)
+bng_rntirec.sv              13 / 13 (100.0%)     2 / 2 (100.0%)
+bng_sc_ctrl.sv              118 / 118 (100.0%)   38 / 38 (100.0%)
+bng_sc_label.sv             22 / 22 (100.0%)     4 / 4 (100.0%)
+bng_sc_lanes.sv             89 / 89 (100.0%)     32 / 32 (100.0%)
+bng_sc_leaf.sv              195 / 197 (99.0%)    44 / 44 (100.0%)
+bng_sc_order.sv             39 / 39 (100.0%)     14 / 14 (100.0%)
+bng_sc_reduce.sv            38 / 38 (100.0%)     16 / 16 (100.0%)
+bng_sched.sv                242 / 242 (100.0%)   52 / 52 (100.0%)
+bng_sched_endq.sv           42 / 42 (100.0%)     14 / 14 (100.0%)
+bng_sched_enum.sv           200 / 200 (100.0%)   51 / 52 (98.1%)
+bng_sched_scan.sv           149 / 149 (100.0%)   37 / 38 (97.4%)
+bng_top.sv                  13 / 13 (100.0%)     2 / 2 (100.0%)
+Total                       2492 / 2496 (99.8%)  696 / 698 (99.7%)
+==========================  ===================  ===================
+
+The lines and branches left uncovered are these:
+
+* bng_crc, the clamp of the margin to +32,767. It needs a runner-up path more
+  than 32,767 above the chosen one at the final choice, which no test builds
+  and which the list's selection may never leave.
+* bng_sc_leaf, a flip round loaded unchained (``load_flip``) after a late
+  chained request. A bit round loaded the same way is reached. No test reaches
+  the flip round, and it may be unreachable with bng_list as built.
+* bng_sched_enum and bng_sched_scan, the credit reset of an absent core. No
+  test runs the one-core configuration (NumCores = 1).
+
+All 65 cover points but DetectionNegativeMargin are hit. No test gives a ue
+detection whose chosen path lies above a flagged path at the final choice.
+A core or top-level test at low Es/N0 with many decodes should reach it.
+
+5.5 Run Time
+------------
+
+The figures below were measured with make coverage's steps on this machine
+while other builds shared it (load about 14 on 8 cores), with COV_JOBS = 2.
+
+=================================  ==========  ================================
+Step                               Wall time   Note
+=================================  ==========  ================================
+unit and core models, built        19 min      seven models
+ue top-level model, built          23 min
+scan top-level model, built        21 min
+unit and core tests                3 min
+ue top-level tests                 4.5 min     48 runs, 254 s CPU
+scan top-level tests               4 min       14 runs, 241 s CPU
+merge and report                   3 s
+=================================  ==========  ================================
+
+Builds take about 90% of the time. The instrumented tb_core runs its nine
+tests in 81 s of CPU against 66 s without instrumentation (1.23 times).
+
+6. Formal Proofs
+================
+
+SymbiYosys proves the properties that simulation reaches least reliably:
+order, nothing lost or duplicated, exclusive ownership of a CCE store buffer
+and release within a cycle. The properties sit in checker modules in
+``dv/formal``, bound to the units with ``bind``, so the RTL is not changed.
+Each property exists twice. With BNG_FORMAL defined it is a clocked assertion
+of one expression, the only form SymbiYosys reads. Without it, it is a
+concurrent assertion, and the bind file (``dv/formal/bng_fv.f``) puts every
+checker into every Verilator build of tb_core, the unit benches and the
+top-level testbench. A checker follows one item that it chooses freely (a
+push, an occasion, a lane of a word). A proof explores every choice, and a
+simulation draws one at random.
+
+The proofs read the RTL with read_slang and BNG_NO_ASSERT, because the units'
+own assertions use implication, which SymbiYosys does not read. Every proof
+starts in reset, and reset is free in every later cycle, so each proof covers
+a reset in mid-operation.
+
+6.1 Proofs in make formal
+-------------------------
+
+make formal runs the proofs below one after the other, each limited to
+FORMAL_TIMEOUT (240 s), and prints one line per proof with its result, engine
+and depth. A failed, timed-out, erroring or undecided proof fails the target.
+The times were measured by make formal, one proof at a time.
+
+=================  =====================  ============================================  =====================  ======
+Proof              Unit and size          Properties                                    Engine and result      Time
+=================  =====================  ============================================  =====================  ======
+fifo/d4w3          bng_fifo, depth 4,     CountExact, EmptyExact, FullExact,            abc pdr, unbounded     3 s
+                   width 3                FollowedInside, FollowedLeavesInOrder
+fifo/d3w2          bng_fifo, depth 3,     as above, with pointers that wrap below a     abc pdr, unbounded     2 s
+                   width 2                power of two
+ratrec_combine     bng_ratrec_combine,    SaturatingSum, NeverMinus128                  smtbmc bitwuzla,       52 s
+                   full size                                                            k-induction, depth 2
+sched_endq/d4      bng_sched_endq,        HeadInOrder, LeaveInOrder, EmitIsHandshake,   smtbmc bitwuzla,       6 s
+                   depth 4, 3 writers     OfferedWhenWritten, LeaveIntact               k-induction, depth 4
+sched_endq/d8      bng_sched_endq,        as above                                      smtbmc bitwuzla,       10 s
+                   depth 8 as built,                                                    k-induction, depth 4
+                   3 writers
+ownership          bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       17 s
+                   bng_sched (ue, two     OfferKeepsOwned, ReadKeepsOwned,              k-induction, depth 3
+                   cores), enumerator     StartNotIntoFill, ReleasedNextCycle,
+                   free                   StoreNotWrittenWhileOwned, FillNeverOwned,
+                                          FirstBeatWaits
+sc_leaf/prove      bng_sc_leaf request    chained and unchained list requests           abc pdr, unbounded     31 s
+                   register               (fv_sc_leaf.sv)
+sc_leaf/cover      bng_sc_leaf            largest RATE1 and SPC leaves, chained         smtbmc yices, cover,   27 s
+                                          request taken, flip abandoned                 depth 24
+=================  =====================  ============================================  =====================  ======
+
+The whole run took 2 minutes 34 seconds of wall time on a loaded machine, of
+which 1 minute 48 seconds was processor time.
+
+The properties state the following rules.
+
+* bng_fifo. The count equals pushes minus pops, empty and full follow it, and
+  the followed push leaves with its data exactly when the entries ahead of it
+  have left, so entries keep their order and none is lost or duplicated.
+* bng_ratrec_combine. A plain write sets the followed lane, and each
+  repetition adds to it with saturation to [-127, +127] in arrival order
+  (Bingen-SCL Algorithm, section 5). The lane never holds -128.
+* bng_sched_endq. End records leave with occasion numbers 1, 2, 3 and on after
+  reset. The head record is offered exactly when its record has been written
+  and has not left, so a cancel record written early waits for the record of
+  the occasion before it. The followed record leaves with the fields that
+  were written.
+* Ownership. A buffer becomes owned only in the cycle after an occasion
+  starts on it, stays owned while its occasion issues, while a job for it is
+  offered and while rate recovery reads it, and is free in the cycle after
+  none of these holds. An occasion never starts on a buffer that fills or
+  whose first beat is accepted in that cycle. A buffer is never owned while it
+  fills, a first beat waits while its buffer is owned or valid, and the CCE
+  store is never written in an owned buffer. Together these give one release
+  for every start: ownership can neither fall while an occasion issues nor
+  rise again without a new start.
+
+The sizes of bng_ratrec_combine come from bng_pkg and cannot be reduced, so it
+is proved at full size. bng_sched_endq is proved at depth 4 and at depth 8,
+the depth bng_sched builds. Occasion numbers and end-record fields keep their
+full width.
+
+The same checkers, compiled as concurrent assertions through the bind file,
+passed in test-top (48 runs of the ue build and 14 of the scan build),
+test-ratrec, test-sched-scan, test-core and tb_list_sort. No concurrent form
+has yet been shown to fail on a planted fault in simulation.
+
+6.2 Assumptions
+---------------
+
+Each proof assumes only what the neighbouring units guarantee by the
+specification. In simulation the assumptions of sched_endq and ownership are
+assertions of the checkers, so the neighbours are checked against them in
+every test. Those of fifo are the FIFO's own assertions. The range of stored
+LLRs follows from the saturation in bng_ingress and is not checked in
+simulation.
+
+==============  ===========================================================
+Proof           Assumptions
+==============  ===========================================================
+fifo            no push while full, no pop while empty
+ratrec_combine  stored LLRs in [-31, +31]
+sched_endq      each occasion's record written once, within Depth of the
+                head, and never on two ports in one cycle
+ownership       GO writes at least two cycles apart, never refused and
+                never with ABORT. Rate recovery reads a buffer only from
+                the cycle after it accepts a job for that buffer, and holds
+                no read while idle. Cores report only jobs of the head
+                occasion, never more than were issued. The stream source
+                holds TVALID and the beat until TREADY. The enumerator
+                offers a job only while its occasion issues and has jobs
+                left, into a free output, with that occasion's number and
+                buffer, and holds it until accepted.
+==============  ===========================================================
+
+In the ownership proof the ue enumerator (bng_sched_enum) is replaced by a
+stub whose outputs are free within its offer contract, because the proof with
+the enumerator itself did not close by induction. The contract is checked on
+the real enumerator in every simulation (bng_fv_sched_enum) and is not proved.
+Store reads are tied off, because they play no part in ownership. The scan
+build, and with it the hold of a buffer after SCAN_LIMIT, is not proved.
+
+The bng_sched_endq proof uses four helper assertions (names starting with
+Helper) that tie the reference to the queue's storage, so that induction
+closes. They are proved and simulated like the other properties.
+
+6.3 Faults
+----------
+
+make formal-faults applies each row of ``dv/formal/faults.tsv`` to a copy of
+``rtl/`` under the build folder and runs its proof, which must fail with a
+counterexample. The base case of a k-induction proof is deepened to 10 cycles
+in the copy, so that the failure is a trace from reset. The table below gives
+the faults and the properties that failed in the last run.
+
+=======================  ==============  =====================================================
+Fault                    Proof           Failed properties
+=======================  ==============  =====================================================
+fifo_push_lost           fifo/d4w3       FollowedLeavesInOrder
+fifo_read_wrap           fifo/d3w2       engine failed, no trace written (see below)
+fifo_count_stuck         fifo/d4w3       CountExact, EmptyExact
+fifo_full_early          fifo/d4w3       FullExact
+fifo_empty_late          fifo/d4w3       EmptyExact
+combine_minus_128        ratrec_combine  NeverMinus128, SaturatingSum
+combine_mask_ignored     ratrec_combine  SaturatingSum
+endq_head_skips          sched_endq/d8   HeadInOrder, OfferedWhenWritten
+endq_offer_unwritten     sched_endq/d8   OfferedWhenWritten
+endq_field_swapped       sched_endq/d4   HelperEntry
+own_run_late             ownership       RunKeepsOwned
+own_read_dropped         ownership       ReadKeepsOwned
+own_start_into_fill      ownership       StartNotIntoFill
+own_release_late         ownership       ReleasedNextCycle
+own_ready_ignores_owner  ownership       FirstBeatWaits
+endq_out_swapped         sched_endq/d8   LeaveIntact
+endq_emit_unready        sched_endq/d8   EmitIsHandshake
+own_offer_dropped        ownership       ReadKeepsOwned
+own_taken_on_discard     ownership       TakenOnlyAtStart
+=======================  ==============  =====================================================
+
+For fifo_read_wrap abc pdr reports a counterexample, which yosys-witness then
+fails to convert, so the run ends in an error after the engine's FAIL. The
+fault run counts this as caught. Each proof stops at its first failing step,
+so LeaveInOrder, OfferKeepsOwned, StoreNotWrittenWhileOwned, FillNeverOwned,
+HelperFull and HelperFollowed are not seen failing here, because another
+property of the same proof fails first. FollowedInside checks the checker's
+own count and cannot fail through the RTL. make formal-faults took 3 minutes
+25 seconds of wall time.
+
+6.4 Not Proved
+--------------
+
+The selection network bng_list_sort has a checker (bng_fv_list_sort) with the
+rule that the survivors are the L smallest of 2L under the tie rule: in
+order, distinct, copied from their sources and ahead of every candidate left
+out. It runs in every simulation, but its proof is not in make formal. The
+first cycle with a valid output did not finish within ten minutes with
+bitwuzla, yices or abc bmc3, nor with metrics limited to 4 bits, because the
+ranks are counts of comparisons, which SAT solvers prove poorly. A bounded
+run can be started with make formal FORMAL_PROOFS=list_sort.
+
+7. Planned Cases
 ================
 
 The cases below wait for parts that are not built yet. Each rule is already in
@@ -318,7 +712,4 @@ core 0's record first                       the ports cannot show that two
                                             decodes ended in one cycle
 counter saturation at 2^32 - 1              a property in bng_regs, because no
                                             test reaches it from the ports
-cover points and 90% line and branch        coverage run, once every unit runs
-coverage                                    at the top level
-formal proofs of ordering and ownership     formal run
 ==========================================  ====================================
