@@ -101,7 +101,10 @@ The table below lists the make targets. `VARIANT` selects the build (`ue` or
 | `make core-cycles`   | cycles per decode of the core at N = 512                                        |
 | `make test-top-latency` | occasion latency, four occasions of 48 N = 512 decodes on two cores          |
 | `make mutants`       | deliberate one-line faults applied to copies, each against its test             |
-| `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, front end and core apart (outside CI) |
+| `make formal`        | SymbiYosys proofs of order, ownership and the leaf's rounds                     |
+| `make formal-faults` | planted faults that each proof must catch (outside CI)                          |
+| `make coverage`      | line, branch and cover-point coverage of every RTL test, both builds (outside CI) |
+| `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole ue build (outside CI) |
 | `make latency-table` | regenerates `doc/latency.rst` from the model                                    |
 | `make tables`        | regenerates `rtl/bng_crc_tables_pkg.sv` from `rtl/gen/gen_crc_tables.py`        |
 
@@ -112,19 +115,23 @@ The model is driven from the command line as, for example,
 ./model/bng_model decode --list 8 --fixed vec.bin
 ```
 
-CI runs `.ci/run`, which installs py3gpp and then runs `make lint`,
-`make elab`, `make test VARIANT=ue SEED=7`, `make test VARIANT=scan SEED=7` and
-`make mutants`. Lint and elab run beside the build of the testbench models,
-and the tests beside the mutants, whose runs use every core (`nproc`). Each
-Verilator model is built once, and the mutants' unmutated runs reuse it. Lint
-waivers are in `rtl/lint.vlt` and `dv/common/dv.vlt`, each with its reason.
+CI runs `.ci/run`, which installs py3gpp and ccache and then runs `make lint`,
+`make elab`, `make formal`, `make test VARIANT=ue SEED=7`,
+`make test VARIANT=scan SEED=7` and `make mutants`. Every Verilator model is
+built once, through ccache, while lint, elaboration and the proofs run. The
+sub-targets of `make test`, the top-level runs and the core tests then run
+side by side, and the mutants run beside them on every core (`nproc`). A
+mutant copy takes every C++ file its line leaves unchanged from the cache,
+runs its tests one at a time up to the first error, and takes the unmutated
+result from `make test` on the same seed. A top-level occasion that writes no
+end record within 52,000 cycles of becoming the oldest open one fails its
+test. Lint waivers are in `rtl/lint.vlt` and `dv/common/dv.vlt`, each with its
+reason.
 
-`make synth` synthesizes the ue build onto ASAP7 (RVT, slow corner) and times
-it at 2,604 ps. The whole build does not finish within this machine's time,
-so the front end (bng_top with the core as a black box) and bng_core are
-synthesized and timed apart, from one script and one SDC in `syn/`, and
-`make synth TOP=<module>` runs one unit. The implementation document gives the
-set-up, constraints and results.
+`make synth` synthesizes the whole ue build onto ASAP7 (RVT, slow corner) and
+times it at 2,604 ps, in about an hour here, and `make synth TOP=<module>`
+runs one unit. The implementation document gives the set-up, constraints and
+results.
 
 py3gpp provides CRC encoding, polar encoding, rate matching by repetition, the
 reliability sequence, the interleaver tables and an SC decoder. It has no rate
