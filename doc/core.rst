@@ -258,21 +258,21 @@ slot is always 0.
 The table below gives the cycles of a decode at N = 512 from make
 core-cycles, beside the model's step cycles and selection rounds for the same
 code (algorithm document, section 14). Busy cycles run from the decode start
-to the end of the walk's handshake with bng_crc, start to start is the mean
-interval of back-to-back decodes, and load to result runs from load_done to
-the result offer of a decode alone.
+to the end of the walk's handshake with bng_crc, and start to start is the mean
+interval of back-to-back decodes.
 
-=====  =====  ===========  ======  ======  ==============  ==============
-A      E      step cycles  rounds  busy    start to start  load to result
-=====  =====  ===========  ======  ======  ==============  ==============
-40     1024   66           55      229     230             262
-100    512    86           83      325     326             359
-140    2048   104          112     413     414             446
-=====  =====  ===========  ======  ======  ==============  ==============
+=====  =====  ===========  ======  ======  ==============
+A      E      step cycles  rounds  busy    start to start
+=====  =====  ===========  ======  ======  ==============
+40     1024   66           55      232     233
+100    512    86           83      333     334
+140    2048   104          112     420     421
+=====  =====  ===========  ======  ======  ==============
 
 A leaf costs its steps, two cycles a round, and the cycles before its first
 offer in the table of section 4. The walk issues its next step in the cycle
-after the last broadcast, and RATE0 sums overlap the walk. At A = 140 this
-gives 104 step cycles, 224 cycles of rounds and 80 cycles before first offers
-(12 REP, 10 RATE1 and 12 SPC leaves), with 5 cycles to start and end the
-decode. The budget is 500 cycles start to start.
+after the last broadcast, and RATE0 sums overlap the walk. At A = 140 the
+steps and rounds take 104 and 224 cycles, and the first offers of the 12 REP,
+10 RATE1 and 12 SPC leaves about 80 more. The remaining busy cycles, which
+include the decode start and end, were not broken down further. The budget is
+500 cycles start to start.

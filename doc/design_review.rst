@@ -273,3 +273,48 @@ the rate-recovery hand-off were recomputed and found sound.
      - Only SCAN_LIMIT is set.
      - test-sched-scan hold, assertions LimitOnlyWhenFull and
        FullNeverAbandoned in bng_sched
+
+4. Review of the Scheduler Start, Leaf and Register Changes
+===========================================================
+
+The occasion start decided a cycle ahead, the removal of the leaf's unchained
+fallback, the split of the lanes and the new rows of the interface
+document's concurrent-request table were reviewed after they were written.
+GO, ABORT, DISCARDn, a first beat, TLAST and reset were worked through the
+cycle that decides a start, the cycle it takes effect and the cycle after,
+with the scan build's hold and continuation, the end-record order and
+GO_FULL. The leaf's round timing and the lanes' equivalence were worked
+through the RTL. Apart from the cases below they were found sound.
+
+.. list-table:: Review of the scheduler start, leaf and register changes
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - The interface document said that a DISCARDn in the cycle a scan
+       occasion on buffer n ends with SCAN_LIMIT is ignored and the hold
+       begins. The RTL keeps the hold from beginning and releases the buffer
+       once rate recovery has read it, as the unit document says.
+     - medium
+     - The interface document now gives the RTL's outcome, and that a
+       DISCARDn one cycle earlier is ignored and the hold begins.
+     - test-sched-scan hold
+   * - R18
+     - The HALT row spoke of AWVALID rises only. Records that the DMA took
+       before HALT are written later when AWREADY is held low, up to four.
+     - low
+     - The row states the records taken by the access cycle. No test holds
+       AWREADY low against HALT, which the test plan says.
+     - test-top ctrl_race (AWREADY high only)
+   * - R19
+     - The README and the coverage figures described the removed fallback
+       and the lanes before the split.
+     - low
+     - The README was brought up to date. The coverage figures are marked
+       as measured before the leaf and lane changes.
+     - document only

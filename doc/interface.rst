@@ -521,16 +521,20 @@ ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate rec
 cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
 recovery                                        or ABANDONED is set only when a job is left
                                                 unissued after that cycle
-HALT write and a burst ready to start           a burst whose AWVALID is high in the second
-                                                cycle after the access phase or earlier
-                                                completes. No AWVALID rises later while HALT
-                                                is set
+HALT write and a burst ready to start           every record the DMA has taken by the access
+                                                cycle is written, at most four. With AWREADY
+                                                high, the last of their AWVALID rises in the
+                                                second cycle after the access phase. No other
+                                                record is taken while HALT is set
 DISCARDn and the TLAST of a fill into buffer    the discard acts in the cycle after its access
 n                                               phase. A TLAST accepted in that cycle or later
                                                 leaves the buffer valid, and an earlier one is
                                                 discarded
-DISCARDn in the cycle an occasion on buffer n   the discard is ignored, and the hold begins
-ends with SCAN_LIMIT
+DISCARDn in the cycle an occasion on buffer n   the hold does not begin, and the buffer is
+ends with SCAN_LIMIT                            released once rate recovery no longer reads
+                                                it. A DISCARDn one cycle earlier is ignored,
+                                                because the buffer is owned, and the hold
+                                                begins
 ==============================================  ===============================================
 
 7. Records

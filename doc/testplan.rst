@@ -150,9 +150,13 @@ The replayed occasions of counter_clear rely on the block taking the same
 cycles for the same occasion from an idle state, which each trial checks on
 its last write response.
 
-CTRL.DISCARDn in the cycle a scan occasion ends with SCAN_LIMIT and its hold
-begins is not tested. The start of the hold shows at no port, and a replayed
-occasion of 96 decodes per trial is too slow for a sweep in test-top.
+CTRL.DISCARDn against the end of a scan occasion with SCAN_LIMIT is tested in
+test-sched-scan, which places the discard in the cycle of the 96th offer and
+in the cycle of the end from the scheduler's own signals. A sweep in test-top
+would need a replayed occasion of 96 decodes per trial, which is too slow.
+The HALT sweep of ctrl_race counts AWVALID rises with AWREADY high, so the
+records that the DMA has taken before HALT and writes later under AWREADY
+back-pressure are not tested.
 
 3. Top-Level Tests
 ==================
@@ -440,7 +444,11 @@ store holds 6-bit LLRs, so the largest sum is four times 31.
 -----------
 
 The table below gives the figures of make coverage on SEED = 7, after the
-exclusions of section 5.2.
+exclusions of section 5.2. They were measured on the RTL before the leaf's
+unchained flip round was removed and before bng_sc_lanes was split into
+bng_sc_lane_copy and bng_sc_lane_fg, and make coverage has not been run on
+the RTL since. The run was made step by step with make coverage's commands,
+not as one uninterrupted make coverage.
 
 ==========================  ===================  ===================
 File                        Lines                Branches
@@ -486,8 +494,7 @@ The lines and branches left uncovered are these:
   than 32,767 above the chosen one at the final choice, which no test builds
   and which the list's selection may never leave.
 * bng_sc_leaf, a flip round loaded unchained (``load_flip``) after a late
-  chained request. A bit round loaded the same way is reached. No test reaches
-  the flip round, and it may be unreachable with bng_list as built.
+  chained request. This code was since shown unreachable and removed.
 * bng_sched_enum and bng_sched_scan, the credit reset of an absent core. No
   test runs the one-core configuration (NumCores = 1).
 

@@ -921,6 +921,39 @@ module tb_sched_scan;
     write_discard(0);
     write_discard(1);
     check_owned("hold, end", '0);
+
+    // A DISCARD in the cycle of the 96th offer is ignored, because the
+    // buffer is owned, and the hold begins. One in the cycle of the
+    // SCAN_LIMIT end keeps the hold from beginning.
+    for (int late = 0; late < 2; late++) begin
+      live_cfg = cfg;
+      issued.delete();
+      fill(0, full);
+      write_go(0, 1'b0);
+      occ = int'(occasion);
+      offers = 0;
+      waited = 0;
+      @(negedge clk);
+      while (!(u_sched.enum_offer && offers == SCAN_JOBS - 1) && waited < MaxWait) begin
+        @(negedge clk);
+        waited++;
+      end
+      while (late == 1 && !u_sched.limit_end && waited < MaxWait) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= MaxWait) fail("hold: the occasion never reached SCAN_LIMIT");
+      discard[0] = 1'b1;
+      @(negedge clk);
+      discard = '0;
+      check_search("hold, DISCARD at the end", occ, cfg, full, 1'b0, out);
+      if (late == 0) begin
+        check_owned("hold, DISCARD in the 96th offer cycle", 2'b01);
+        write_discard(0);
+      end else begin
+        check_owned("hold, DISCARD in the SCAN_LIMIT end cycle", '0);
+      end
+    end
   endtask
 
   // ==========================================================================

@@ -152,15 +152,17 @@ The figures below were measured in this tree by the make target named.
 | decode cycles, N = 512, A = 40 / 100 / 140       | `make core-cycles`      | 232 / 333 / 420 alone, 421 start to start at A = 140, budget 500 |
 | early-terminated noise decode, N = 512, A = 140  | `make core-cycles`      | 292 cycles                                                 |
 | rate recovery per job                            | `make test-ratrec-cycles` | within E/8 + 16 for every case, e.g. 266 at E = 2,048     |
-| occasion of 48 N = 512 decodes on two cores, noise at A = 140 | `make test-top-latency` | 9,001 cycles, target 13,000                   |
-| the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,270 / 8,187 cycles, target 13,000         |
-| 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,121 cycles, target 13,000             |
-| bng_crc alone, ASAP7 slow corner, before layout  | `make synth TOP=bng_crc` | 27,868 cells, budget 30,000, worst slack +79.4 ps at 2,604 ps |
-| front end (bng_top with the cores as black boxes), before layout | `make synth TOP=bng_top SYN_PARTS=bng_top` | 86,111 cells, worst slack -36.8 ps (352 endpoints, one path group) |
-| bng_list and bng_sc_leaf alone, before layout | `make synth TOP=bng_list`, `TOP=bng_sc_leaf` | 88,339 and 122,019 cells, worst slack -1.0 and -194.6 ps from input ports |
+| occasion of 48 N = 512 decodes on two cores, noise at A = 140 | `make test-top-latency` | 9,003 cycles, target 13,000                   |
+| the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,272 / 8,184 cycles, target 13,000         |
+| 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,127 cycles, target 13,000             |
+| whole ue build, ASAP7 slow corner, before layout | `make synth`          | SYNTH_WHOLE |
+| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_psum and bng_list -1.0 ps, bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3) |
 | RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (run before the fast leaves, not the full count) |
 | RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact (run before the fast leaves) |
-| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 24 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), 2 open (M31, M37); in the last full run M24 passed the then 900 s wall-clock limit on a loaded machine before the testbench's cycle watchdog could catch it, so the limit is now 3,600 s and the watchdog 1,000,000 cycles (the longest test takes about 50,000); with that change `make mutants MUTANT_IDS=M24` kills M24 in abandon_idle (870 s on a quiet machine), and the full run was not repeated |
+| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | MUTANT_FIGURES |
+| proofs of order, ownership, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 8 of 8 proved (k-induction or PDR, one cover run); the bng_list_sort proof does not finish and is left out |
+| planted faults against the proofs                | `make formal-faults`    | 19 of 19 caught                                             |
+| line and branch coverage of the RTL, SEED = 7    | `make coverage` steps   | 99.8% of lines, 99.7% of branches, 64 of 65 cover points, on the RTL before the leaf and lane changes |
 
 ## 4 Known Issues
 
@@ -169,16 +171,16 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Timing not closed | `make synth` front end: the path from s_axis_tuser_i through the first-beat logic, the occasion start and stop, the enumerator's offer and the outstanding-job adder into the end-record queue fails by 36.8 ps before layout (352 endpoints), with 40 percent of the period as input delay. A registered stop for the end-record write would remove the stream input from it. No run of the whole core finished (ABC ran for more than an hour on the lanes of bng_sc), so the lanes, leaf processors, list and walk controller are untimed. No `make pnr` yet. |
-| Core area above the plan | `make synth TOP=<unit>`: bng_crc 27,868 cells, bng_list 88,339 (68,359 of them partial sums), bng_sc_leaf 122,019 (59,193 of them RATE0 and REP sums). With the lanes, which were not synthesized this round, a core is well above the plan's 200,000 cells. Unit runs also show bng_sc_leaf failing by 194.6 ps and bng_list by 1.0 ps from input ports under the 40 percent port budget, which a run of the whole core must settle. |
+| No layout yet | `make pnr` is not written, so hold, reset recovery, clock skew and wire delay are untimed. `make synth` meets 2,604 ps before layout (SYNTH_SLACK); the worst path, from s_axis_tuser_i into the scheduler, has little margin for layout. The scan build is not synthesized. |
+| Core area above the plan | `make synth`: a core is 672,820 cells against the plan's 200,000. The lanes take 350,750 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 26,990), bng_sc_leaf 122,162 and bng_list 88,985. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
 | RTL column of `make bler` and `make far` not rerun with the fast leaves | The full counts take about 3 h and 1 h 20 min here. The figures above are from the plain leaf set; `make test` checks the fast-leaf RTL bit for bit against the model on every decode. |
-| Coverage and formal runs not in place | Every unit now runs at the top level, so CI should add the coverage and formal targets; neither is written yet. |
+| Coverage outside CI, one cover point missed | `make coverage` builds its own instrumented models of every testbench, which took about 45 minutes of builds here, so CI does not run it. Its figures were taken before the leaf's fallback was removed and the lanes were split, and were not rerun. DetectionNegativeMargin (a ue detection whose chosen path lies above a flagged path) was never hit, so `make coverage` fails. The margin clamp in bng_crc and the one-core configuration are not reached. |
+| Proofs not complete | The bng_list_sort proof (survivors are the L smallest of 2L) does not finish and runs in simulation only. The ownership proof replaces the ue enumerator with a stub bound by its offer contract and does not cover the scan build's hold. |
+| Scheduler start corners | No test was seen to reach an ABORT in the cycle a decided start takes effect (cover point CoverAbortAtStart) or a first beat in the deciding cycle (CoverFirstBeatWins) when they were counted; the ownership proof covers the second. |
+| HALT under AWREADY back-pressure | ctrl_race checks HALT against bursts with AWREADY high only. Records that the DMA took before HALT and writes later under back-pressure are specified but not tested. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
-| Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested. |
+| Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
-| Assertions at the first clock edge | With random initial state a simulation may start in reset without a reset edge, so flops take their reset values only at the first clock edge. The in-reset assertions are armed from that edge; seeds that failed before (random@24 and random@25) were not rerun in `make test`. |
-| Mutants M31 and M37 survive | M31 (reset value of bng_crc's early flag) is overwritten at every decode start and reaches no port outside a decode; M37 (default of the leaf's unchained flip request) lies on the path that offers a flip round unchained when its chained request was late, which bng_list's acceptance of every chained request in its broadcast cycle seems never to leave. Both waivers are used (M04, M08), so both rows are reported as open by `make mutants` until a test, a proof or the removal of that path settles them. |
-| Unchained fallback of the leaf | bng_sc_leaf can offer a flip round unchained after a late chained request. No test reaches it (M37), and it may be unreachable with bng_list as built; the design review asks for it to be proved unreachable and removed. |
-| Scan test summary line | The last line of a scan-build test counts the ue firmware's occasions and records (0), while the scan firmware's own line above it gives the real counts. The checks themselves run. |
-| CI time | About 51 minutes for `.ci/run` on a clean clone here (41 of them `make mutants`, eight rows at a time beside both builds' tests), against the aim of ten. The top-level testbench takes about 10 minutes a run under that load, and each of its twelve mutant rows builds and runs its own copy. |
+| Scan firmware without occasion watchdog | The ue firmware model fails a test when an occasion writes no end record within 52,000 cycles; the scan build's firmware model relies on each test's own waits and the simulation's cycle limit. |
+| CI time | CI_TIME |
