@@ -109,8 +109,8 @@ SDC variable reset_buffered to 1 to time the asynchronous pins again.
 3.1 Whole Block
 ---------------
 
-make synth ran on the ue build in 59 minutes, of which Yosys took 55 minutes
-with a peak of 4.0 GB and OpenSTA the rest. The table below gives the cells and
+make synth ran on the ue build in 66 minutes on a loaded machine, most of it
+in Yosys, with a peak of about 4 GB. The table below gives the cells and
 area of each unit with its submodules. The two cores differ by a few hundred
 cells because ABC maps each instance on its own. The remaining 19 cells are the
 GO register stage of bng_top and the reset synchronizer, and bng_ingress holds
@@ -119,14 +119,14 @@ the four fakeram7_2048x39 macros, which make up nearly all of its area.
 ==================  =========  ==========
 Unit                Cells      Area (um2)
 ==================  =========  ==========
-bng_ratrec          39,284     5,400
-bng_sched           26,857     3,802
+bng_ratrec          39,257     5,400
+bng_sched           26,780     3,801
 bng_dma             11,914     1,745
 bng_regs            6,941      955
-bng_ingress         1,196      13,576
-bng_core, core 0    672,820    85,345
-bng_core, core 1    673,259    85,382
-whole block         1,432,290  196,207
+bng_ingress         1,197      13,577
+bng_core, core 0    679,774    86,099
+bng_core, core 1    680,210    86,103
+whole block         1,446,092  197,683
 ==================  =========  ==========
 
 A core is well above the 200,000 cells planned for it, and its
@@ -136,27 +136,31 @@ core 0 into its units.
 ==================  =======  ==========
 Unit                Cells    Area (um2)
 ==================  =======  ==========
-bng_sc_lanes        350,750  44,453
-bng_sc_leaf         122,162  15,236
-bng_list            88,985   10,186
+bng_sc_lanes        351,498  44,471
+bng_sc_leaf         128,344  15,968
+bng_list            89,008   10,190
 bng_chanbuf         77,488   11,114
-bng_crc             27,790   3,794
+bng_crc             27,791   3,794
 bng_sc_ctrl         5,639    562
 ==================  =======  ==========
 
 In bng_sc_lanes each of the eight stage copies takes 15,957 cells (4,080 flops
 with their hold multiplexers and the read port) and each of the eight crossbars
 with its f/g elements about 26,990. The partial sums take 69,041 of the
-list's cells, and the RATE0 and REP sums 59,280 of the leaf's.
+list's cells, and the RATE0 and REP sums 59,183 of the leaf's.
 
-Every endpoint meets setup. The worst setup slack is +56.0 ps, the total
+Every endpoint meets setup. The worst setup slack is +195.0 ps, the total
 negative slack is 0 and the worst hold slack is +43.2 ps with an ideal clock.
+The twenty worst setup paths all run from paddr_i into the register file.
 
 3.2 Limiting Paths
 ------------------
 
 The table below gives the worst setup path into each unit of the front end
-and of core 0 in the make synth run, where it is below 1,000 ps. Core 1 is
+and of core 0 where it is below 1,000 ps. It comes from an earlier make synth
+run of the whole block on the RTL before the scheduler's start was registered
+and before the leaf formed u = x G ahead of the broadcast, and was not
+repeated for the run of section 3.1. Core 1 is
 within 20 ps of core 0, and every other unit has more than 1,000 ps. Slack is
 in picoseconds.
 
@@ -207,8 +211,9 @@ bng_sc_lanes   351,897  -1047.7 ps   step_stage_i through the pointer table,
                                      child_llr_o (4,096 endpoints) and to the
                                      stage copies (16,750 endpoints, at worst
                                      -127.0 ps)
-bng_sc_leaf    122,019  -194.6 ps    sel_choice_i to the leaf state, 234
-                                     endpoints
+bng_sc_leaf    128,405  +78.9 ps     u = x G registered per candidate; before
+                                     that 122,019 cells and -194.6 ps from
+                                     sel_choice_i to leaf_o (234 endpoints)
 bng_psum       68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
                                      4 endpoints
 bng_list       88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
@@ -248,9 +253,10 @@ and stop, to the end-record queue                       bng_ingress
 paddr_i through the read decode     -307.2    passes    decode, checks and read
 and mux to prdata_o                 ps                  data registered in the
                                                         APB setup phase
-s_axis_tuser_i through the          -36.8 ps  +56.0 ps  none yet, see below
-occasion start and stop to the
-end-record queue
+s_axis_tuser_i through the          -36.8 ps  passes    occasion start decided
+occasion start and stop to the                          a cycle ahead and taken
+end-record queue                                        from a register in
+                                                        bng_sched
 ==================================  ========  ========  ========================
 
 The GO register stage makes GO, ABORT and DISCARD take effect one cycle after
@@ -258,12 +264,18 @@ the APB access. The shadow copy still holds the configuration of the GO
 write, because the live registers can change at the earliest in the access
 phase of the next APB transfer, two cycles later.
 
-The s_axis_tuser_i path failed by 36.8 ps with the cores as black boxes and
-passes by 56.0 ps in the whole-block run, with the same RTL. Its logic is
-unchanged, so the difference comes from mapping and buffering and the path
-has no margin for layout. Using a registered stop for the end record of a
-stopped occasion, or comparing the registered outstanding count instead of the
-adder's output for the drain decision, would remove the stream input from it.
+The s_axis_tuser_i path failed by 36.8 ps with the cores as black boxes, and
+passed by only 56.0 ps in the earlier whole-block run of section 3.2. The
+scheduler now decides an occasion start one cycle before it takes effect and
+takes it from a register, so the stream input reaches only the registers that
+the decision sets. A first beat accepted in the deciding cycle still wins over
+the start, and the buffer is owned from the next cycle. The first job and the
+records of an occasion come one cycle later, and STATUS is unchanged. With
+the cores as black boxes (make synth TOP=bng_top with the core boxed, a run
+made before the whole-block flow replaced it) the front end then met timing
+with +192.9 ps, the worst path into the scheduler had +782.5 ps and the
+worst path from s_axis_tuser_i, to s_axis_tready_o, +348.4 ps. In the
+whole-block run of section 3.1 none of these is among the twenty worst.
 
 4. Untimed Paths and Limits
 ===========================

@@ -155,11 +155,11 @@ The figures below were measured in this tree by the make target named.
 | occasion of 48 N = 512 decodes on two cores, noise at A = 140 | `make test-top-latency` | 9,003 cycles, target 13,000                   |
 | the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,272 / 8,184 cycles, target 13,000         |
 | 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,127 cycles, target 13,000             |
-| whole ue build, ASAP7 slow corner, before layout | `make synth`          | SYNTH_WHOLE |
+| whole ue build, ASAP7 slow corner, before layout | `make synth`          | 1,446,092 cells (679,774 a core), worst setup slack +195.0 ps, no failing endpoint, worst hold slack +43.2 ps with an ideal clock |
 | units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_psum and bng_list -1.0 ps, bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3) |
 | RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (run before the fast leaves, not the full count) |
 | RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact (run before the fast leaves) |
-| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | MUTANT_FIGURES |
+| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open; M37 left the table when its line was removed and M39 was drawn in its place |
 | proofs of order, ownership, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 8 of 8 proved (k-induction or PDR, one cover run); the bng_list_sort proof does not finish and is left out |
 | planted faults against the proofs                | `make formal-faults`    | 19 of 19 caught                                             |
 | line and branch coverage of the RTL, SEED = 7    | `make coverage` steps   | 99.8% of lines, 99.7% of branches, 64 of 65 cover points, on the RTL before the leaf and lane changes |
@@ -171,8 +171,8 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| No layout yet | `make pnr` is not written, so hold, reset recovery, clock skew and wire delay are untimed. `make synth` meets 2,604 ps before layout (SYNTH_SLACK); the worst path, from s_axis_tuser_i into the scheduler, has little margin for layout. The scan build is not synthesized. |
-| Core area above the plan | `make synth`: a core is 672,820 cells against the plan's 200,000. The lanes take 350,750 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 26,990), bng_sc_leaf 122,162 and bng_list 88,985. |
+| No layout yet | `make pnr` is not written, so hold, reset recovery, clock skew and wire delay are untimed. `make synth` meets 2,604 ps before layout with +195.0 ps, but clock skew, wire delay and the buffering of nets that fan out across module ports are not in that figure. The scan build is not synthesized. |
+| Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
 | RTL column of `make bler` and `make far` not rerun with the fast leaves | The full counts take about 3 h and 1 h 20 min here. The figures above are from the plain leaf set; `make test` checks the fast-leaf RTL bit for bit against the model on every decode. |
 | Coverage outside CI, one cover point missed | `make coverage` builds its own instrumented models of every testbench, which took about 45 minutes of builds here, so CI does not run it. Its figures were taken before the leaf's fallback was removed and the lanes were split, and were not rerun. DetectionNegativeMargin (a ue detection whose chosen path lies above a flagged path) was never hit, so `make coverage` fails. The margin clamp in bng_crc and the one-core configuration are not reached. |
@@ -183,4 +183,4 @@ a weakness found by a test or by reasoning.
 | Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
 | Scan firmware without occasion watchdog | The ue firmware model fails a test when an occasion writes no end record within 52,000 cycles; the scan build's firmware model relies on each test's own waits and the simulation's cycle limit. |
-| CI time | CI_TIME |
+| CI time | `.ci/run` took 19 minutes 27 seconds on a clean clone here, with a synthesis run sharing the machine, against the aim of ten (`make mutants` 13 minutes of it). Coverage is not yet in it. |
