@@ -418,6 +418,11 @@ package bng_pkg;
     return index;
   endfunction
 
+  // Cycles of an f/g step whose parent node has size 2^stage
+  function automatic int unsigned step_chunks(int unsigned stage);
+    return (stage - 1 > $clog2(LANE_ELEMS)) ? 2 ** (stage - 1 - $clog2(LANE_ELEMS)) : 1;
+  endfunction
+
   // Highest AL log2 set in an AL mask, 0 for an empty mask
   function automatic logic [AL_LOG2_W-1:0] highest_al(logic [NUM_AL-1:0] mask);
     logic [AL_LOG2_W-1:0] index;

@@ -31,10 +31,6 @@ module bng_sc_lane_copy
     return (2 ** stage) - 2;
   endfunction
 
-  function automatic int unsigned stage_chunks(int unsigned stage);
-    return (stage - 1 > ElemLog) ? 2 ** (stage - 1 - ElemLog) : 1;
-  endfunction
-
   llr_t [ StoreLlrs-1:0] store_q;
 
   // ==========================================================================
@@ -49,7 +45,7 @@ module bng_sc_lane_copy
     read_a = '0;
     read_b = '0;
     for (int unsigned s = 1; s <= TopStage; s++) begin
-      for (int unsigned c = 0; c < stage_chunks(s); c++) begin
+      for (int unsigned c = 0; c < step_chunks(s); c++) begin
         for (int unsigned e = 0; e < LANE_ELEMS; e++) begin
           if ((LANE_ELEMS * c + e < 2 ** (s - 1)) && (int'(step_stage_i) == s) && (int'(step_chunk_i) == c)) begin
             read_a[e] = store_q[stage_base(s)+LANE_ELEMS*c+e];

@@ -28,11 +28,6 @@ module bng_sc_lanes
     output llr_t [      L-1:0][LANE_ELEMS-1:0] child_llr_o
 );
 
-  // Cycles of a step whose parent has size 2^stage
-  function automatic int unsigned stage_chunks(int unsigned stage);
-    return (stage - 1 > ElemLog) ? 2 ** (stage - 1 - ElemLog) : 1;
-  endfunction
-
   logic [LOG_N_W-1:0] write_stage;
   logic [L-1:0] write_en;
 
@@ -54,7 +49,7 @@ module bng_sc_lanes
     chan_a = '0;
     chan_b = '0;
     for (int unsigned n = LOG_N_MIN; n <= LOG_N_MAX; n++) begin
-      for (int unsigned c = 0; c < stage_chunks(n); c++) begin
+      for (int unsigned c = 0; c < step_chunks(n); c++) begin
         for (int unsigned e = 0; e < LANE_ELEMS; e++) begin
           if ((LANE_ELEMS * c + e < 2 ** (n - 1)) && (int'(n_log2_i) == n) && (int'(step_chunk_i) == c)) begin
             chan_a[e] = chan_llr_i[LANE_ELEMS*c+e];
@@ -181,8 +176,7 @@ module bng_sc_lanes
   `BNG_ASSERT(StepNotWithSelect, !(step_valid_i && (sel_valid_i || dec_start_i)))
   `BNG_ASSERT(StageInRange, step_valid_i |-> (step_stage_i >= 1) && (step_stage_i <= n_log2_i))
   `BNG_ASSERT(RootIsCode, step_valid_i |-> (step_root_i == (step_stage_i == n_log2_i)))
-  `BNG_ASSERT(ChunkInRange, step_valid_i |-> (int'(step_chunk_i) < stage_chunks(int'(step_stage_i)
-                            )))
+  `BNG_ASSERT(ChunkInRange, step_valid_i |-> (int'(step_chunk_i) < step_chunks(int'(step_stage_i))))
   `BNG_ASSERT(ReadCopyActive, (step_valid_i && !step_root_i) |-> (read_inactive == '0))
   `BNG_ASSERT(NoWriteUnderRead, (step_valid_i && !step_root_i) |-> (write_under_read == '0))
   `BNG_ASSERT(SlotZeroActive, step_valid_i |-> active_i[0])
