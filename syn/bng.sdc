@@ -33,13 +33,20 @@ set_load 3.9 [all_outputs]
 # Reset
 # ----------------------------------------------------------------------------
 
-# rst_ni is asynchronous and is released through the reset synchronizer.
-set_false_path -from [get_ports rst_ni]
+# rst_ni of bng_top is asynchronous and is released through the reset
+# synchronizer. The rst_ni of a unit is that synchronized reset, launched by a
+# flop, so it keeps the port budgets.
+if {[current_design] eq "bng_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # Before placement the synchronized reset is one unbuffered net to every flop,
 # so its recovery and removal checks mean nothing and only data pins are timed.
-# A placed design, with its reset tree buffered, sets reset_buffered to 1
-# before reading this file.
-if {![info exists reset_buffered] || !$reset_buffered} {
+# The layout flow buffers the reset and sets BNG_RESET_BUFFERED, and a placed
+# design read by hand sets reset_buffered to 1 before reading this file.
+if {![info exists reset_buffered]} {
+  set reset_buffered [expr {[info exists ::env(BNG_RESET_BUFFERED)] && $::env(BNG_RESET_BUFFERED)}]
+}
+if {!$reset_buffered} {
   set_false_path -to [all_registers -async_pins]
 }

@@ -4,7 +4,7 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 
-SYN_OUT     := $(BUILD)/synth
+SYN_OUT     := $(BUILD)/synth/$(VARIANT)
 SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_PERIOD  := 2604
 
@@ -19,7 +19,7 @@ SYN_STD     := $(patsubst $(SYN_LIB_DIR)/%.gz,$(SYN_OUT)/lib/%,$(SYN_STD_GZ)) $(
 SYN_ENV = TMPDIR=/tmp FILE_LIST=$(FILE_LIST) CLOCK_PERIOD=$(SYN_PERIOD) STD_LIBS="$(SYN_STD)" \
           DFF_LIB=$(SYN_DFF_LIB) MACRO_LIBS="$(SYN_MACROS)"
 
-.PHONY: synth
+.PHONY: synth pnr pnr-report
 
 $(SYN_OUT)/lib/%.lib: $(SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
@@ -35,3 +35,30 @@ synth: variant-check $(SYN_STD)
 	  > $(SYN_OUT)/$(TOP)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/$(TOP)/sta.log; exit 1; }
 	@echo "synth: $(TOP)"
 	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/timing.rpt $(SYN_OUT)/$(TOP)/units.rpt
+
+# ----------------------------------------------------------------------------
+# Layout of one unit
+# ----------------------------------------------------------------------------
+
+# Units laid out alone, each below about 60,000 cells
+PNR_UNITS := bng_ingress bng_sched bng_ratrec bng_regs bng_dma bng_crc bng_sc_ctrl \
+             bng_sc_lane_copy bng_sc_lane_fg bng_list_sort bng_psum bng_sc_order bng_sc_reduce
+
+# One layout at a time uses about three processors
+UNIT      ?=
+NUM_CORES ?= 3
+PNR_OUT    = $(abspath $(BUILD))/pnr/$(UNIT)
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_OUT) NUM_CORES=$(NUM_CORES) \
+             BNG_ROOT=$(CURDIR) BNG_FILE_LIST=$(abspath $(FILE_LIST)) BNG_UNIT=$(UNIT)
+
+pnr: variant-check
+	@[ -n "$(UNIT)" ] || { echo "pnr: give the unit, as in make pnr UNIT=bng_sched" >&2; exit 1; }
+	@command -v openroad > /dev/null || { echo "pnr: openroad not found" >&2; exit 1; }
+	@mkdir -p $(PNR_OUT)
+	@echo "pnr: $(VARIANT) $(UNIT) on asap7, log in $(PNR_OUT)/flow.log"
+	@TMPDIR=/tmp $(PNR_FLOW) > $(PNR_OUT)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/flow.log; exit 1; }
+	@syn/pnr_report $(abspath $(BUILD))/pnr $(UNIT)
+
+pnr-report:
+	@syn/pnr_report $(abspath $(BUILD))/pnr $(PNR_UNITS)

@@ -1,0 +1,67 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for one unit on ASAP7
+# ============================================================================
+
+# BNG_ROOT, BNG_FILE_LIST and BNG_UNIT come from make pnr
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(BNG_UNIT)
+
+# ----------------------------------------------------------------------------
+# Sources and constraints
+# ----------------------------------------------------------------------------
+
+BNG_LIST := $(shell sed 's://.*::' $(BNG_FILE_LIST))
+
+export VERILOG_FILES        = $(addprefix $(BNG_ROOT)/,$(filter %.sv,$(BNG_LIST))) \
+                              $(BNG_ROOT)/syn/bng_ram_macro_2048x48.sv
+export VERILOG_INCLUDE_DIRS = $(BNG_ROOT)/rtl
+export VERILOG_DEFINES      = -D BNG_RAM_MACRO $(patsubst +define+%,-D %,$(filter +define+%,$(BNG_LIST)))
+export SDC_FILE             = $(BNG_ROOT)/syn/bng.sdc
+
+# The flow buffers the reset, so its recovery and removal are timed
+export BNG_RESET_BUFFERED = 1
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Adders are left to ABC, as in make synth, which maps to the SDC's period
+export ADDER_MAP_FILE         =
+export ABC_CLOCK_PERIOD_IN_PS = $(shell sed -n 's/^set period *//p' $(SDC_FILE))
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+
+BNG_MACRO_UNITS = bng_ingress bng_top
+
+ifneq ($(filter $(BNG_UNIT),$(BNG_MACRO_UNITS)),)
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+endif
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION       = 40
+export CORE_ASPECT_RATIO      = 1
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# Per-corner timing after the final extraction
+export POST_FINAL_REPORT_TCL = $(BNG_ROOT)/syn/pnr_corners.tcl
