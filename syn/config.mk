@@ -63,5 +63,13 @@ export CORE_UTILIZATION       = 40
 export CORE_ASPECT_RATIO      = 1
 export PLACE_DENSITY_LB_ADDON = 0.20
 
+# Pins on two layer pairs at every track
+# A unit alone has far more ports than its area gives room for at the default
+# spacing (3,112 pins of bng_sc_ctrl against 1,652 places), so the pins use the
+# upper layers as well.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Per-corner timing after the final extraction
 export POST_FINAL_REPORT_TCL = $(BNG_ROOT)/syn/pnr_corners.tcl
