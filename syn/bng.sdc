@@ -21,10 +21,20 @@ set input_min  50
 set output_max [expr {0.4 * $period}]
 set output_min 50
 
-set_input_delay  -clock clk -max $input_max  [all_inputs -no_clocks]
-set_input_delay  -clock clk -min $input_min  [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+# Port delays are measured from the clock pin of one of the design's own flops.
+# The neighbours sit on the same clock tree, so once the tree is built their
+# flops see about the same insertion delay, and a port path is not charged
+# with it. With an ideal clock this is the clock edge itself.
+set reference {}
+set clock_pins [lsort [get_full_name [all_registers -clock_pins]]]
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex $clock_pins 0]]]
+}
+
+set_input_delay  -clock clk -max $input_max  {*}$reference [all_inputs -no_clocks]
+set_input_delay  -clock clk -min $input_min  {*}$reference [all_inputs -no_clocks]
+set_output_delay -clock clk -max $output_max {*}$reference [all_outputs]
+set_output_delay -clock clk -min $output_min {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.9 [all_outputs]
