@@ -26,9 +26,12 @@ set output_min 50
 # flops see about the same insertion delay, and a port path is not charged
 # with it. With an ideal clock this is the clock edge itself.
 set reference {}
-set clock_pins [lsort [get_full_name [all_registers -clock_pins]]]
+set clock_pins {}
+foreach pin [all_registers -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
 if {[llength $clock_pins] > 0} {
-  set reference [list -reference_pin [get_pins [lindex $clock_pins 0]]]
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
 }
 
 set_input_delay  -clock clk -max $input_max  {*}$reference [all_inputs -no_clocks]
