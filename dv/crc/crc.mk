@@ -65,3 +65,5 @@ test-crc-lag: $(LAG_BIN)
 	else \
 	  echo "tb_crc_lag: FAILED, see $$log"; grep -m 3 'FAIL' $$log || tail -n 5 $$log; exit 1; \
 	fi
+
+include dv/crc/clamp.mk
