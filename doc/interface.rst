@@ -481,9 +481,13 @@ IRQ_STATUS write and a change of the            no effect on the bit, which foll
 WATERMARK level                                 unread count
 read of a register that changes during the      the value at the end of the setup phase is
 transfer                                        returned
-GO or CTRL write and the next APB transfer      the next transfer reads STATUS, OCCASION and
-                                                GO_FULL with the write's effect, and a GO is
-                                                judged against that GO_FULL
+GO or CTRL write and the next APB transfer      a read in the directly following transfer
+                                                returns STATUS, OCCASION and GO_FULL from
+                                                before the write, and the transfer after it
+                                                returns them with the write's effect. A GO in
+                                                the directly following transfer is judged
+                                                against a GO_FULL that already counts the
+                                                first GO (section 3)
 APB transfer not completed when reset is        held with pready_o low, completes at the fourth
 applied, or whose setup phase ends by the       rising edge after rst_ni rises with its usual
 third rising edge after rst_ni rises            effect (section 2)
