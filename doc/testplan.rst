@@ -230,6 +230,22 @@ reset_both          reset with the interconnect in mid-burst, both cores busy,
                     APB read and fill from the first cycle after it
 reset_both_halt     reset alone after HALT with both cores busy and the source in
                     mid-fill, APB read from the first cycle after it
+neg_margin          three codewords at low Es/N0 (A = 40, 140 and 12) whose chosen
+                    path ends above a flagged path, found with the model on
+                    fixed seeds: negative margin, RNTI and encoded payload
+abort_at_start      ABORT against the TLAST that lets a pending GO start while an
+                    occasion runs, TLAST swept from 8 cycles before to 8 after
+                    the access phase. Before the start the GO is cancelled, the
+                    running occasion is ABORTED and the buffer stays valid. From
+                    the cycle the start takes effect the running occasion is
+                    ABANDONED only, the new one ABORTED and the buffer consumed.
+                    The outcome must change exactly once over the sweep
+first_beat_start    reuse GO against the first beat of a fill into the same
+                    buffer, the beat swept from 6 cycles before to 6 after the
+                    access phase. A beat taken by the deciding cycle wins and the
+                    occasion searches the new fill after its TLAST. A later beat
+                    waits while the old fill is searched. The records show which
+                    fill was searched, and the outcome must change exactly once
 latency             occasion latency, four occasions of 48 N = 512 decodes
 ==================  ===============================================================
 

@@ -34,6 +34,55 @@ foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoi
     incr endpoints
   }
 }
+# Worst setup path into each unit
+# Every endpoint within 1,000 ps of failing is sorted to the module that holds
+# its flop, and the worst path per module is kept with the instances it passes.
+proc instance_of {pin} {
+  set cut [string last / $pin]
+  if {$cut < 0} {
+    return {}
+  }
+  return [string range $pin 0 [expr {$cut - 1}]]
+}
+
+proc module_of {instance} {
+  if {$instance eq {}} {
+    return $::top
+  }
+  return [regsub {\$.*} [get_property [get_cells $instance] ref_name] {}]
+}
+
+set worst [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+                -slack_max 1000] {
+  set endpoint [get_full_name [get_property $path endpoint]]
+  set module [module_of [instance_of [instance_of $endpoint]]]
+  set slack [get_property $path slack]
+  if {[dict exists $worst $module] && $slack >= [lindex [dict get $worst $module] 0]} {
+    continue
+  }
+  set through {}
+  foreach point [get_property $path points] {
+    set instance [instance_of [instance_of [get_full_name [get_property $point pin]]]]
+    if {$instance ne [lindex $through end]} {
+      lappend through $instance
+    }
+  }
+  dict set worst $module [list $slack [get_full_name [get_property $path startpoint]] $endpoint $through]
+}
+
+set units [open $out/units_paths.rpt w]
+foreach module [lsort [dict keys $worst]] {
+  lassign [dict get $worst $module] slack start end through
+  puts $units [format "%-22s %9.1f ps" $module $slack]
+  puts $units "  from    $start"
+  puts $units "  to      $end"
+  foreach instance $through {
+    puts $units "  through [expr {$instance eq {} ? $top : $instance}]"
+  }
+}
+close $units
+
 set summary [open $out/timing.rpt w]
 puts $summary [format "worst setup slack     %9.1f ps" $wns]
 puts $summary [format "total negative slack  %9.1f ps" $tns]

@@ -17,7 +17,8 @@ TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated
              abort_first rego_fill new_mid_search go_go_go small_ring ring_full axi_error \
              reset_fill reset_halt reset_decode reset_first short_fill fill_stall \
              reuse_rr_fill go_full cut_fill overflow no_marker registers two_cores \
-             merge_levels new_both_busy ring_both reset_both reset_both_halt latency
+             merge_levels new_both_busy ring_both reset_both reset_both_halt latency \
+             neg_margin abort_at_start first_beat_start
 
 # The random occasion test of each build also runs on these fixed seeds
 TOP_RANDOM_SEEDS := 1 2 3
