@@ -149,6 +149,9 @@ class bng_top_tests;
       "ring_both":       t_ring_both();
       "reset_both_halt": t_reset_both(1'b1);
       "reset_both":      t_reset_both(1'b0);
+      "neg_margin":      t_neg_margin();
+      "abort_at_start":  t_abort_at_start();
+      "first_beat_start": t_first_beat_start();
       default:           $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -1470,6 +1473,381 @@ class bng_top_tests;
   task automatic t_latency_al16();
     latency_setup();
     latency_al16();
+  endtask
+
+  // ==========================================================================
+  // Negative margin
+  // ==========================================================================
+
+  // Codewords at low Es/N0 whose chosen path ends above a flagged path at the
+  // final choice. Each is frame 0 of its seed, which is the DPI job of that
+  // seed, and was found with the model, the first for example by
+  //   bng_model encode --payload 40 --e 216 --rnti 0x4601 --snr -2 --frames 1 --seed 19 -o v.bin
+  //   bng_model decode --list 8 --fixed --dump d.txt v.bin
+  // which reports it detected and correct with margin -14. The others are
+  // A = 140, E = 432 at -1 dB, seed 40 (margin -34), and A = 12, E = 108 at
+  // -3 dB, seed 7 (margin -10).
+  task automatic t_neg_margin();
+    bng_occ_cfg cfg = cfg_base(16);
+    bng_image image = image_noise(cfg);
+    bng_expect occ;
+    int seeds[3] = '{19, 40, 7};
+    real snr_db[3] = '{-2.0, -1.0, -3.0};
+    setup();
+    cfg.sizes = '{40, 140, 12, 100};
+    cfg.set_cand(0, 0, 1, 'b0001);
+    cfg.set_cand(1, 4, 2, 'b0010);
+    cfg.set_cand(2, 8, 0, 'b0100);
+    cfg.set_cand(3, 10, 1, 'b0001);
+    cfg.set_cand(4, 12, 2, 'b1001);
+    for (int i = 0; i < 3; i++) image.place_cand(cfg, i, i, RntiUe, seeds[i], snr_db[i], 0);
+    occasion(cfg, image, 0, occ);
+    expect_detections(occ, 3);
+    for (int i = 0; i < 3; i++) check_negative_margin(occ, i, i, seeds[i], snr_db[i]);
+    fw.check_counters();
+  endtask
+
+  // The record the firmware compared with the model must carry a negative
+  // margin, the RNTI under test and the payload the job was encoded from
+  function void check_negative_margin(bng_expect occ, int cand_index, int size_index, int seed,
+                                      real snr_db);
+    chandle job = bng_dpi_job_new(occ.cfg.sizes[size_index], occ.cfg.e(cand_index), RntiUe, seed, snr_db, 0);
+    int match = -1;
+    record_t record;
+    shortint margin;
+    int wrong_bits = 0;
+
+    foreach (occ.cand[j]) if (occ.cand[j] == cand_index && occ.size[j] == size_index) match = j;
+    if (match < 0 || !occ.detected[match] || !occ.seen[match]) begin
+      bng_log::error($sformatf("%s: candidate %0d size %0d not detected and reported", occ.name(), cand_index,
+                               size_index));
+      bng_dpi_job_free(job);
+      return;
+    end
+    record = occ.words[match];
+    margin = shortint'((record[BNG_DET_W_RNTI] & BNG_DET_MARGIN_MASK) >> BNG_DET_MARGIN_SHIFT);
+    for (int i = 0; i < occ.cfg.sizes[size_index]; i++)
+      if (int'(record[BNG_DET_W_PAYLOAD+i/32][i%32]) != bng_dpi_job_payload_bit(job, i)) wrong_bits++;
+    bng_dpi_job_free(job);
+
+    if (margin >= 0)
+      bng_log::error($sformatf("%s: candidate %0d size %0d reported with margin %0d, not negative", occ.name(),
+                               cand_index, size_index, margin));
+    if ((record[BNG_DET_W_RNTI] & BNG_DET_RNTI_MASK) != RntiUe)
+      bng_log::error($sformatf("%s: candidate %0d size %0d reported with RNTI %04h", occ.name(), cand_index,
+                               size_index, record[BNG_DET_W_RNTI] & BNG_DET_RNTI_MASK));
+    if (wrong_bits != 0)
+      bng_log::error($sformatf("%s: candidate %0d size %0d payload differs from the encoded one in %0d bits",
+                               occ.name(), cand_index, size_index, wrong_bits));
+    bng_log::note($sformatf("%s: candidate %0d size %0d detected with margin %0d", occ.name(), cand_index,
+                            size_index, margin));
+  endfunction
+
+  // ==========================================================================
+  // Timed accesses
+  // ==========================================================================
+
+  // Cycles are counted by the APB interface and read after a falling edge.
+  // An access phase or a beat numbered c completes at the rising edge that
+  // ends cycle c.
+  task automatic timed_write(int unsigned addr, int unsigned data, longint unsigned access);
+    virtual bng_apb_if pvif = env.pvif;
+    apb.lock.get();
+    @(negedge pvif.clk_i);
+    if (pvif.cycle >= access)
+      bng_log::error($sformatf("APB write wanted in cycle %0d, which has passed (cycle %0d)", access, pvif.cycle));
+    while (pvif.cycle + 1 < access) @(negedge pvif.clk_i);
+    pvif.psel = 1'b1;
+    pvif.penable = 1'b0;
+    pvif.pwrite = 1'b1;
+    pvif.paddr = 12'(addr);
+    pvif.pwdata = data;
+    pvif.pstrb = 4'hF;
+    pvif.pprot = 3'd0;
+    @(negedge pvif.clk_i);
+    pvif.penable = 1'b1;
+    #(SettlePs);
+    if (pvif.pready !== 1'b1 || pvif.pslverr !== 1'b0)
+      bng_log::error($sformatf("APB write %03h <= %08h in cycle %0d: PREADY %b PSLVERR %b", addr, data, access,
+                               pvif.pready, pvif.pslverr));
+    @(negedge pvif.clk_i);
+    apb.idle();
+    apb.lock.put();
+  endtask
+
+  // Every beat of a fill back to back, the first offered in cycle offer.
+  // Gives the cycles in which the first and the last beat were taken.
+  task automatic timed_fill(int buffer, bng_image image, longint unsigned offer,
+                            output longint unsigned first_taken, output longint unsigned last_taken);
+    virtual bng_stream_if svif = env.svif;
+    int beats = (image.llr.size() + 7) / 8;
+    if (!env.source.idle()) $fatal(1, "timed fill while the stream source is busy");
+    @(negedge svif.clk_i);
+    if (env.pvif.cycle > offer)
+      bng_log::error($sformatf("first beat wanted in cycle %0d, which has passed (cycle %0d)", offer,
+                               env.pvif.cycle));
+    while (env.pvif.cycle < offer) @(negedge svif.clk_i);
+
+    for (int b = 0; b < beats; b++) begin
+      int remaining = image.llr.size() - 8 * b;
+      bit last = b == beats - 1;
+      if (b > 0) @(negedge svif.clk_i);
+      svif.tvalid = 1'b1;
+      for (int j = 0; j < 8; j++)
+        svif.tdata[8*j+:8] = (8 * b + j < image.llr.size()) ? image.llr[8*b+j] : 8'(rng.next32());
+      svif.tkeep = last ? 8'((1 << (remaining > 8 ? 8 : remaining)) - 1) : 8'hFF;
+      svif.tlast = last;
+      svif.tuser = {b == 0 ? 1'(buffer) : 1'(rng.next32()), b == 0};
+      forever begin
+        #(SettlePs);
+        if (svif.tready === 1'b1) break;
+        @(negedge svif.clk_i);
+      end
+      if (b == 0) first_taken = env.pvif.cycle;
+      last_taken = env.pvif.cycle;
+    end
+
+    @(negedge svif.clk_i);
+    svif.tvalid = 1'b0;
+  endtask
+
+  function int end_flags(record_t record);
+    return int'((record[BNG_END_W_COUNTS] & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT);
+  endfunction
+
+  // The end record of occasion number, read from the ring while interrupt
+  // service is off and before firmware takes it
+  task automatic peek_end(int number, output record_t record, output bit found);
+    int unsigned wr;
+    int unsigned pointer = fw.ring_rd;
+    found = 1'b0;
+    apb.read(BNG_REG_RING_WR, wr);
+    while ((pointer & BNG_RING_PTR_MASK) != (wr & BNG_RING_PTR_MASK)) begin
+      record_t seen = env.memory.read_record(fw.ring_base + BNG_RECORD_BYTES * (pointer & BNG_RING_IDX_MASK));
+      if ((seen[BNG_REC_W_HEADER] & BNG_REC_TYPE_MASK) == BNG_REC_TYPE_END &&
+          (seen[BNG_REC_W_HEADER] & BNG_REC_OCCASION_MASK) >> BNG_REC_OCCASION_SHIFT == number) begin
+        record = seen;
+        found = 1'b1;
+      end
+      pointer = fw.next(pointer);
+    end
+  endtask
+
+  task automatic wait_end_records(bng_expect first, bng_expect second, output record_t first_end,
+                                  output record_t second_end);
+    bit first_found;
+    bit second_found;
+    longint unsigned limit = env.pvif.cycle + longint'(occasion_timeout);
+    forever begin
+      peek_end(first.occasion, first_end, first_found);
+      peek_end(second.occasion, second_end, second_found);
+      if (first_found && second_found) return;
+      if (env.pvif.cycle > limit) begin
+        bng_log::error($sformatf("end records of occasions %0d and %0d not written after %0d cycles", first.occasion,
+                                 second.occasion, occasion_timeout));
+        return;
+      end
+      env.cycles(100);
+    end
+  endtask
+
+  // Outcomes of a sweep must change once, from the first outcome at low
+  // offsets to the second at high ones. Returns the lowest offset of the
+  // second outcome.
+  function int sweep_edge(string what, bit outcomes[int], bit low_value);
+    int edge_at = 1000;
+    int lowest = 1000;
+    int highest = -1000;
+    foreach (outcomes[offset]) begin
+      if (offset < lowest) lowest = offset;
+      if (offset > highest) highest = offset;
+      if (outcomes[offset] != low_value && offset < edge_at) edge_at = offset;
+    end
+    foreach (outcomes[offset])
+      if ((outcomes[offset] == low_value) != (offset < edge_at))
+        bng_log::error($sformatf("%s: the outcome at offset %0d breaks the single change at %0d", what, offset,
+                                 edge_at));
+    if (edge_at == 1000 || edge_at == lowest || !outcomes.exists(edge_at - 1))
+      bng_log::error($sformatf("%s: the sweep from %0d to %0d does not hold both outcomes side by side (change at %0d)",
+                               what, lowest, highest, edge_at));
+    return edge_at;
+  endfunction
+
+  // ==========================================================================
+  // Occasion start corners
+  // ==========================================================================
+
+  // A GO for buffer 1 waits for its fill while an occasion of 48 jobs runs
+  // on buffer 0. The TLAST that lets it start is placed at each offset from
+  // an ABORT access phase. An ABORT that acts in or before the cycle the
+  // start is decided cancels the pending GO, aborts the running occasion,
+  // and leaves buffer 1 valid. One that acts in the cycle the start takes
+  // effect or later finds the new occasion started: the running one is
+  // abandoned only, the new one is aborted, and buffer 1 is consumed. The
+  // first offset that starts is the cycle the start takes effect.
+  task automatic t_abort_at_start();
+    bng_occ_cfg run_cfg = cfg_base(24);
+    bng_occ_cfg new_cfg = cfg_base(8);
+    bng_image run_image = image_noise(run_cfg);
+    bng_image new_image = image_noise(new_cfg);
+    int beats = (new_image.llr.size() + 7) / 8;
+    int stop_flags = BNG_END_ABANDONED | BNG_END_ABORTED;
+    bit cancelled[int];
+    int edge_at;
+    setup();
+    for (int i = 0; i < 24; i++) run_cfg.set_cand(i, i, 0, 'b0011);
+    run_image.place_cand(run_cfg, 23, 0, RntiUe, 801);
+    for (int i = 0; i < 4; i++) new_cfg.set_cand(i, 2 * i, 1, 'b0001);
+    new_image.place_cand(new_cfg, 0, 0, RntiUe, 802);
+
+    for (int offset = -8; offset <= 8; offset++) begin
+      bng_expect run_occ;
+      bng_expect new_occ;
+      bng_fill request;
+      record_t run_end;
+      record_t new_end;
+      longint unsigned offer;
+      longint unsigned access;
+      longint unsigned first_taken;
+      longint unsigned last_taken;
+      int unsigned status;
+      int tlast;
+      int lead;
+      bit was_cancelled;
+
+      env.fill_wait(0, run_image, request);
+      fw.go(run_cfg, 0, run_image, fill_len(run_image), 1'b0, run_occ);
+      run_occ.exact = 1'b0;
+      fw.go(new_cfg, 1, new_image, fill_len(new_image), 1'b0, new_occ);
+      fw.stop_service();
+
+      lead = beats - 1 - offset;
+      offer = env.pvif.cycle + 10;
+      access = offer + longint'(lead);
+      fork
+        timed_write(BNG_REG_CTRL, BNG_CTRL_ABORT, access);
+        timed_fill(1, new_image, offer, first_taken, last_taken);
+      join
+      tlast = int'(last_taken) - int'(access);
+      wait_end_records(run_occ, new_occ, run_end, new_end);
+      fw.status(status);
+
+      was_cancelled = (end_flags(new_end) & BNG_END_CANCELLED) != 0;
+      if (cancelled.exists(tlast) && cancelled[tlast] != was_cancelled)
+        bng_log::error($sformatf("abort_at_start: TLAST %0d cycles after the ABORT gives two outcomes", tlast));
+      cancelled[tlast] = was_cancelled;
+      bng_log::note($sformatf("abort_at_start: TLAST %0d cycles after the ABORT access phase: pending GO %s, end flags %02h and %02h, %0d decodes of the new occasion",
+                              tlast, was_cancelled ? "cancelled" : "started", end_flags(run_end),
+                              end_flags(new_end), new_end[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK));
+      if (was_cancelled) begin
+        new_occ.cancel();
+        if ((end_flags(run_end) & stop_flags) != BNG_END_ABORTED)
+          bng_log::error($sformatf("abort_at_start: GO cancelled with TLAST at %0d, but the running occasion ends with flags %02h, not ABORTED alone",
+                                   tlast, end_flags(run_end)));
+        if ((status & BNG_STATUS_VALID1) == 0)
+          bng_log::error($sformatf("abort_at_start: GO cancelled with TLAST at %0d, but buffer 1 lost its valid flag (STATUS %08h)",
+                                   tlast, status));
+      end else begin
+        new_occ.exact = 1'b0;
+        if ((end_flags(run_end) & stop_flags) != BNG_END_ABANDONED)
+          bng_log::error($sformatf("abort_at_start: new occasion started with TLAST at %0d, but the running occasion ends with flags %02h, not ABANDONED alone",
+                                   tlast, end_flags(run_end)));
+        if ((end_flags(new_end) & stop_flags) != BNG_END_ABORTED)
+          bng_log::error($sformatf("abort_at_start: new occasion started with TLAST at %0d, but ends with flags %02h, not ABORTED alone",
+                                   tlast, end_flags(new_end)));
+        if ((status & BNG_STATUS_VALID1) != 0)
+          bng_log::error($sformatf("abort_at_start: new occasion started with TLAST at %0d, but buffer 1 is still valid (STATUS %08h)",
+                                   tlast, status));
+      end
+
+      fw.serve = 1'b1;
+      fw.wait_closed(occasion_timeout);
+      if (was_cancelled) apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+      env.cycles(4);
+      apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_BUSY | BNG_STATUS_PENDING | BNG_STATUS_VALID1);
+    end
+
+    edge_at = sweep_edge("abort_at_start", cancelled, 1'b0);
+    bng_log::note($sformatf("abort_at_start: the pending GO starts with TLAST up to %0d cycles after the ABORT access phase and is cancelled from %0d",
+                            edge_at - 1, edge_at));
+  endtask
+
+  // A reuse GO for buffer 1, whose earlier fill has been searched, and the
+  // first beat of a new fill into buffer 1 placed at each offset from the GO
+  // access phase. A beat taken in or before the cycle the start is decided
+  // wins: the occasion waits for the TLAST and searches the new fill. A
+  // later beat is held while the occasion searches the old fill, and the
+  // fill completes after the buffer is released. Each fill holds a codeword
+  // at another candidate, so the records show which fill was searched. The
+  // last offset that wins is the deciding cycle.
+  task automatic t_first_beat_start();
+    bng_occ_cfg cfg = cfg_base(8);
+    bng_image current = image_noise(cfg);
+    bng_expect occ;
+    bit fill_won[int];
+    int current_cand = 0;
+    int edge_at;
+    setup();
+    for (int i = 0; i < 4; i++) cfg.set_cand(i, 2 * i, 1, 'b0001);
+    current.place_cand(cfg, current_cand, 0, RntiUe, 820);
+    occasion(cfg, current, 1, occ);
+    expect_detections(occ, 1);
+
+    for (int offset = -6; offset <= 6; offset++) begin
+      bng_image next = image_noise(cfg);
+      int next_cand = (current_cand + 1) % 4;
+      longint unsigned access;
+      longint unsigned offer;
+      longint unsigned first_taken;
+      longint unsigned last_taken;
+      int unsigned status;
+      bit won;
+
+      next.place_cand(cfg, next_cand, 0, RntiUe, 830 + offset);
+      fw.stop_service();
+      occ = new(fw.occasion + 1, 1, cfg, current, fill_len(current), BNG_END_REUSED);
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+
+      access = env.pvif.cycle + 12;
+      offer = access + longint'(offset);
+      fork
+        timed_write(BNG_REG_GO, 1 | BNG_GO_REUSE, access);
+        timed_fill(1, next, offer, first_taken, last_taken);
+      join
+      won = first_taken < offer + 20;
+      if (first_taken != offer && won)
+        bng_log::error($sformatf("first_beat_start: first beat offered at %0d taken at %0d", offset,
+                                 int'(first_taken - access)));
+      fill_won[offset] = won;
+      bng_log::note($sformatf("first_beat_start: first beat offered %0d cycles after the GO access phase, taken after %0d: the %s fill is searched",
+                              offset, int'(first_taken - access), won ? "new" : "old"));
+
+      if (won) occ.image = next;
+      occ.predict();
+      fw.serve = 1'b1;
+      fw.wait_closed(occasion_timeout);
+      expect_detections(occ, 1);
+      fw.status(status);
+      if (won && (status & BNG_STATUS_VALID1) != 0)
+        bng_log::error($sformatf("first_beat_start: beat at %0d won, but the occasion left the fill valid (STATUS %08h)",
+                                 offset, status));
+      if (!won) begin
+        if ((status & BNG_STATUS_VALID1) == 0)
+          bng_log::error($sformatf("first_beat_start: beat at %0d held, but its fill is not valid after the occasion (STATUS %08h)",
+                                   offset, status));
+        fw.go(cfg, 1, next, fill_len(next), 1'b0, occ);
+        fw.wait_closed(occasion_timeout);
+        expect_detections(occ, 1);
+      end
+      current = next;
+      current_cand = next_cand;
+    end
+
+    edge_at = sweep_edge("first_beat_start", fill_won, 1'b1);
+    bng_log::note($sformatf("first_beat_start: a first beat up to %0d cycles after the reuse GO access phase wins",
+                            edge_at - 1));
+    fw.check_counters();
   endtask
 
 endclass
