@@ -102,6 +102,7 @@ TEST_ONE   = log=$(TEST_STATUS)/$$1.log; \
 
 test: variant-check
 	@rm -rf $(TEST_STATUS) && mkdir -p $(TEST_STATUS)
+	@$(MAKE) --no-print-directory coverage-start
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -n 1 bash -c '$(TEST_ONE)' test
 	@pass=0; fail=0; failed=""; \
 	for test in $(TESTS); do \
@@ -151,13 +152,23 @@ include dv/top/top.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
 include dv/formal/formal.mk
+
+# Coverage is built into every testbench model of make test, and its runs
+# write the data that make coverage merges, so no model is built twice. The
+# mutant copies build the same instrumented models. Each copy then takes
+# every C++ file its line leaves unchanged from ccache and spends most of
+# its time in Verilator and in the few files it recompiles, while its test
+# stops at the first failure. Plain copies would run their tests about 1.7
+# times faster (tb_core), but would need a second, plain build of every
+# model in CI to hit the cache, which costs far more than the mutants' runs
+# lose.
 include dv/coverage/coverage.mk
 
 TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-sched-scan test-top
 
 # The unit and core testbench models of make test, built ahead of it in CI
 .PHONY: bench-build
-bench-build: $(CORE_BIN) $(CRC_BIN) $(LAG_BIN) $(LIST_SORT_BIN) $(LIST_BIN) $(RATREC_BIN) $(SCHED_BIN)
+bench-build: $(CORE_BIN) $(CRC_BIN) $(LAG_BIN) $(CLAMP_BIN) $(LIST_SORT_BIN) $(LIST_BIN) $(RATREC_BIN) $(SCHED_BIN)
 
 # The scan build's top-level tests. The model and unit tests, test-crc-scan
 # and test-sched-scan included, do not depend on VARIANT and run with the ue

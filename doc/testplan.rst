@@ -327,20 +327,31 @@ takes more than the 500-cycle budget.
 5. Coverage
 ===========
 
-make coverage builds instrumented models of every testbench that make test
-simulates (tb_core, tb_crc_scan, tb_crc_lag, tb_list_sort, tb_list, tb_ratrec,
-tb_sched_scan and bng_top_tb in the ue and scan builds), runs the same tests
-on the same seed, merges the data files with verilator_coverage and reports
-line and branch coverage of each file in rtl/ and in total. The testbench
-files are left out of the figures. The models are built with Verilator's
-``--coverage-line`` and ``--coverage-user`` under ``$(BUILD)/coverage``, so
-they never replace the models that make test runs.
+Every testbench model that make test builds is instrumented with Verilator's
+``--coverage-line`` and ``--coverage-user`` and carries the cover point
+checkers of ``dv/coverage/``. Each simulation run of make test writes its own
+data file under ``$(BUILD)/coverage/data``, named after the build and the test
+target, so make coverage needs no build or run of its own. make test clears
+its build's data when it starts and lists the runs that each of its targets
+must leave data for. The run lists come from make test's own test lists
+(TESTS, TOP_RUNS, CORE_TESTS and RATREC_TESTS), so a test added there is
+counted without a change to the coverage files.
 
-The target fails when the line or branch total is below 90%, when a cover
-point is missed, when a test fails, when a test target leaves no data file,
-when verilator_coverage is missing, or when a line of the data file or of the
-exclusion list cannot be read. make coverage-report merges and reports the
-data of the last run again without running anything.
+make coverage merges the data of the last make test of the ue build and of
+the scan build with verilator_coverage and reports line and branch coverage of
+each unit (each module file in rtl/), the total and every cover point. The
+testbench files are left out of the figures. CI runs it after both make test
+runs. The target fails when any of the following holds:
+
+* A unit is below 90% of its lines or below 90% of its branches, or a module
+  file of either build's file list has no data.
+* A cover point was never hit, a cover point of the code is missing from
+  section 5.3, or a point of section 5.3 is found in no checker or RTL file.
+* A test of either build failed, or a run left no data file or more than one.
+* An exclusion has no reason, no longer matches its lines, or holds no
+  coverage point.
+* verilator_coverage is missing, or a line of the data file or of the
+  exclusion list cannot be read.
 
 5.1 Figures
 -----------
@@ -361,18 +372,22 @@ take effect.
 --------------
 
 Excluded code is listed in ``dv/coverage/exclusions.tsv``, one region a row
-with its reason. A row whose region is no longer found in its file, or holds
-no coverage point, fails the report. The rows fall into four groups:
+with its reason. A row is found by the text of its first and last line, so it
+follows the code when lines move. The rows fall into three groups:
 
-* Constant functions that build localparam tables, which run only at
-  elaboration.
-* Arms of a function that end in ``return``. Verilator 5.052 never counts such
-  an arm although it runs, so these arms are excluded and the behaviour is
-  checked by the tests the row names.
-* Defaults of state registers whose every encoding is a listed state, and the
-  lower clamp of n in the code set-up, which no valid job reaches because K is
-  at least 36.
-* Counter saturation, which needs 2^32 increments.
+* Constant functions that build localparam tables. They run only at
+  elaboration, so no simulation can reach them.
+* Defaults and clamps that no input reaches. The defaults of the state
+  registers of bng_crc and bng_sc_ctrl are never taken, because every value
+  the registers can hold from reset is a listed state. The lower clamp of n in
+  bng_ratrec_code never applies, because every issued job has K of at least 36
+  and E of at least K, which puts n1 and n2 at 5 or more. Counter saturation
+  in bng_regs needs 2^32 increments.
+* Arms of a function that end in ``return`` (the leaf set and leaf kind of
+  bng_sc_ctrl and the saturation of g in bng_sc_lane_fg). These arms are
+  reached, but Verilator 5.052 never counts an arm that ends in ``return``,
+  which was checked on a small example. The row names the tests that check
+  their behaviour bit for bit.
 
 Code that a test could reach is never excluded, even where no current test
 reaches it.
@@ -418,7 +433,7 @@ DetectionInSlot3          detection reported in RNTI slot 3             rnti_slo
 DetectionCore0            detection from core 0                         two_cores
 DetectionCore1            detection from core 1                         two_cores
 EarlyTermination          result of an early-terminated decode          none
-DetectionNegativeMargin   ue detection with a negative margin           none (missed)
+DetectionNegativeMargin   ue detection with a negative margin           neg_margin
 BothCoresOffer            both cores offer a result in one cycle        ring_both
 BothCoresFinishTogether   both cores raise a result in the same cycle   scan tests
 FillOverflow              fill past 16,384 LLRs                         overflow
@@ -455,6 +470,32 @@ ScanNegativeMargin        unflagged scan result with a negative margin  scan_noi
 
 The repetition sum never saturates, because E is at most four times N and the
 store holds 6-bit LLRs, so the largest sum is four times 31.
+
+The RTL's own points are listed below.
+
+========================  ============================================  ==================
+Cover point               Condition                                     Intended test
+========================  ============================================  ==================
+CoverFirstBeatWins        first beat of a fill for the pending buffer   first_beat_start
+                          in the cycle its start is decided
+CoverGoAtStart            GO written in the cycle a decided start       go_go_go
+                          takes effect
+CoverAbortAtStart         ABORT in the cycle a decided start takes      abort_at_start
+                          effect
+CoverAbandon              ingress abandons a fill                       cut_fill
+CoverOverflow             ingress fill overflow                         overflow
+CoverFirstStalled         first beat held off after reset               fill_stall
+CoverSeveralOpen          more than one deinterleaver word open         test-ratrec
+CoverBackToBack           rate recovery read starts right after the     test-ratrec
+                          last pick of the job ahead
+CoverStartDuringDone      rate recovery start while a load-done flag    test-ratrec
+                          is still set
+RepOverChunks             repetition sum over more than one chunk       test-core
+Rate1Largest              rate-1 leaf of the largest size               test-core leaves
+SpcLargest                SPC leaf of the largest size                  test-core leaves
+ChainTaken                chained selection round taken by the leaf     test-core
+LeafAbandoned             leaf abandoned by a decode stop               test-core early
+========================  ============================================  ==================
 
 5.4 Results
 -----------

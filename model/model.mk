@@ -83,7 +83,12 @@ RTL_FRAMES     ?= $(BLER_FRAMES)
 RTL_FAR_FRAMES ?= $(FAR_FRAMES)
 STATS_JOBS     ?= $(shell nproc)
 
-stats_rtl = $(if $(filter 0,$(1)),,--core $(CORE_BIN) --core-seed $(CORE_SEED) --rtl-frames $(1) \
+# The RTL column runs a core testbench built without coverage in a folder of
+# its own, because its runs need no coverage data and run faster without it
+STATS_BUILD := $(BUILD)/stats
+STATS_CORE   = $(patsubst $(BUILD)/%,$(STATS_BUILD)/%,$(CORE_BIN))
+
+stats_rtl = $(if $(filter 0,$(1)),,--core $(STATS_CORE) --core-seed $(CORE_SEED) --rtl-frames $(1) \
             --work $(MODEL_STATS)/vectors)
 
 # The core testbench is a prerequisite only when the column runs, and its
@@ -91,7 +96,7 @@ stats_rtl = $(if $(filter 0,$(1)),,--core $(CORE_BIN) --core-seed $(CORE_SEED) -
 stats-core:
 	@[ "$(STATS_RTL_FRAMES)" = 0 ] || [ "$(VARIANT)" = ue ] || \
 	  { echo "the RTL column runs on the ue build, set VARIANT=ue or RTL_FRAMES=0" >&2; exit 1; }
-	@[ "$(STATS_RTL_FRAMES)" = 0 ] || $(MAKE) --no-print-directory $(CORE_BIN)
+	@[ "$(STATS_RTL_FRAMES)" = 0 ] || $(MAKE) --no-print-directory $(STATS_CORE) BUILD=$(STATS_BUILD) COVERAGE=0
 
 bler: model-build
 	@$(MAKE) --no-print-directory stats-core STATS_RTL_FRAMES=$(RTL_FRAMES)

@@ -73,8 +73,8 @@ def read_exclusions(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 4 or not fields[3].strip():
-            fail(f"{path}:{number}: needs file, first line, last line and reason")
+        if len(fields) != 4 or len(fields[3].split()) < 4:
+            fail(f"{path}:{number}: needs file, first line, last line and a reason of a few words")
         file, first, last, reason = fields
         try:
             source = open(file).read().splitlines()
@@ -94,6 +94,52 @@ def read_exclusions(path):
 
 
 # ----------------------------------------------------------------------------
+# Units and cover points that must appear
+# ----------------------------------------------------------------------------
+
+def module_files(file_lists):
+    # Every file of a shipped build that holds a module, and whether it holds
+    # procedural code. Verilator counts no continuous assignment or instance,
+    # so a file of only those has no coverage point.
+    files = {}
+    for path in file_lists.split():
+        try:
+            lines = open(path).read().splitlines()
+        except OSError:
+            fail(f"file list {path} not found")
+        for line in lines:
+            line = line.split("//")[0].strip()
+            if not line.endswith(".sv"):
+                continue
+            text = re.sub(r"//.*", "", open(line).read())
+            if re.search(r"^\s*module\s", text, re.M):
+                files[line] = bool(re.search(r"\b(always|always_ff|always_comb|always_latch|function|initial)\b", text))
+    return files
+
+
+def plan_points(path):
+    # First column of the table in the Cover Points section of the test plan
+    try:
+        text = open(path).read()
+    except OSError:
+        fail(f"test plan {path} not found")
+    match = re.search(r"^\d+\.\d+ Cover Points\n-+\n(.*?)^\d+\.\d+ ", text, re.M | re.S)
+    if not match:
+        fail(f"no Cover Points section in {path}")
+    # Rows lie between the second and third rule of each table
+    names = []
+    rules = 0
+    for line in match.group(1).splitlines():
+        if re.fullmatch(r"=+( +=+)+", line):
+            rules += 1
+        elif rules % 3 == 2 and line[:1].isalpha():
+            names.append(line.split()[0])
+    if not names or rules % 3:
+        fail(f"no complete cover point table in the Cover Points section of {path}")
+    return names
+
+
+# ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 
@@ -107,6 +153,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--checkers", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--file-lists", required=True)
     parser.add_argument("--uncovered", required=True)
     args = parser.parse_args()
 
@@ -118,11 +166,12 @@ def main():
     # Exclusions, each of which must still remove something
     regions = read_exclusions(args.exclusions)
     excluded = set()
+    stale = []
     for number, file, lines, reason in regions:
         hits = [p for p in code if p.file == file and p.line in lines]
         if not hits:
-            fail(f"{args.exclusions}:{number}: no coverage point in {file} lines "
-                 f"{lines.start}-{lines.stop - 1}")
+            stale.append(f"{args.exclusions}:{number}: no coverage point in {file} lines "
+                         f"{lines.start}-{lines.stop - 1}")
         excluded.update(hits)
     kept = [p for p in code if p not in excluded]
 
@@ -136,17 +185,29 @@ def main():
         if point.kind == "branch":
             entry["branches"].append(point)
 
-    print(f"{'File':34} {'Lines':>17} {'Branches':>17}")
+    # A unit with procedural code and no data was never built into a test
+    units = module_files(args.file_lists)
+    absent = sorted(file for file in units if file not in files and units[file])
+    structural = sorted(file for file in units if file not in files and not units[file])
+    for file in absent:
+        files[file]
+
+    print(f"{'File':34} {'Lines':>19} {'Branches':>19}")
     totals = [0, 0, 0, 0]
     uncovered = []
+    below = []
     for file in sorted(files):
         lines = files[file]["lines"]
         branches = files[file]["branches"]
         counts = [sum(1 for c in lines.values() if c), len(lines),
                   sum(1 for b in branches if b.count), len(branches)]
         totals = [t + c for t, c in zip(totals, counts)]
+        low = percent(*counts[:2]) < args.min or percent(*counts[2:]) < args.min
+        state = "NO DATA" if file in absent else "BELOW" if low else ""
+        if state:
+            below.append(file)
         print(f"{file:34} {counts[0]:5}/{counts[1]:<5} {percent(*counts[:2]):5.1f}% "
-              f"{counts[2]:5}/{counts[3]:<5} {percent(*counts[2:]):5.1f}%")
+              f"{counts[2]:5}/{counts[3]:<5} {percent(*counts[2:]):5.1f}% {state}".rstrip())
         source = open(file).read().splitlines()
         for line in sorted(l for l, c in lines.items() if not c):
             uncovered.append(f"{file}:{line}: line   {source[line - 1].strip()}")
@@ -157,7 +218,11 @@ def main():
     branch_rate = percent(*totals[2:])
     print(f"{'Total':34} {totals[0]:5}/{totals[1]:<5} {line_rate:5.1f}% "
           f"{totals[2]:5}/{totals[3]:<5} {branch_rate:5.1f}%")
+    if structural:
+        print(f"No procedural code, so no coverage point: {' '.join(structural)}")
     print(f"Excluded: {len(excluded)} points in {len(regions)} regions of {args.exclusions}")
+    for line in stale:
+        print(f"coverage: {line}")
     with open(args.uncovered, "w") as out:
         out.write("\n".join(uncovered) + "\n")
 
@@ -174,6 +239,11 @@ def main():
         if point.kind == "user":
             counts[(point.comment, point.file)] += point.count
             seen.add((point.comment, point.file))
+    planned = plan_points(args.plan)
+    names = [name for name, _ in expected]
+    unplanned = sorted(set(names) - set(planned))
+    unwritten = sorted(set(planned) - set(names))
+    twice = sorted(name for name, count in collections.Counter(names).items() if count > 1)
     missed = []
     print(f"\n{'Cover point':28} {'Count':>10}  Source")
     for name, path in expected:
@@ -187,10 +257,18 @@ def main():
             missed.append(name)
         print(f"{name:28} {counts[(name, path)]:10}  {path} {state if state != 'hit' else ''}")
 
-    passed = line_rate >= args.min and branch_rate >= args.min and not missed
-    print(f"\ncoverage: lines {line_rate:.1f}%, branches {branch_rate:.1f}% (minimum {args.min:g}%), "
-          f"cover points {len(expected) - len(missed)} hit, {len(missed)} missed"
+    passed = not (below or missed or unplanned or unwritten or twice or stale)
+    print(f"\ncoverage: lines {line_rate:.1f}%, branches {branch_rate:.1f}% in total, "
+          f"{len(files) - len(below)} of {len(files)} units at or above {args.min:g}% of each"
+          f"{', below: ' + ' '.join(below) if below else ''}")
+    print(f"coverage: cover points {len(expected) - len(missed)} hit, {len(missed)} missed"
           f"{': ' + ' '.join(missed) if missed else ''}")
+    if unplanned:
+        print(f"coverage: cover points missing from the test plan: {' '.join(unplanned)}")
+    if unwritten:
+        print(f"coverage: cover points of the test plan found in no checker or RTL file: {' '.join(unwritten)}")
+    if twice:
+        print(f"coverage: cover point names used twice: {' '.join(twice)}")
     print(f"coverage: {'PASS' if passed else 'FAIL'}")
     sys.exit(0 if passed else 1)
 
