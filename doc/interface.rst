@@ -521,6 +521,12 @@ scan occasion                                   positions remain, never ABANDONE
 ABORT in the cycle a pending occasion could     the pending GO is cancelled. It does not start,
 start                                           its buffer keeps its valid flag, and its end
                                                 record has CANCELLED
+ABORT in the cycle a decided start takes       the start stands. The occasion it replaced
+effect, which is the ABORT whose access phase   ends with ABANDONED, and the new occasion ends
+follows the accepted TLAST of the pending       with ABORTED before it issues a job, every job
+GO's buffer by one cycle                        skipped and its buffer consumed. An ABORT whose
+                                                access phase is in the TLAST cycle or earlier
+                                                cancels the pending GO as in the row above
 ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate recovery completes
 cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
 recovery                                        or ABANDONED is set only when a job is left
