@@ -521,7 +521,7 @@ scan occasion                                   positions remain, never ABANDONE
 ABORT in the cycle a pending occasion could     the pending GO is cancelled. It does not start,
 start                                           its buffer keeps its valid flag, and its end
                                                 record has CANCELLED
-ABORT in the cycle a decided start takes       the start stands. The occasion it replaced
+ABORT in the cycle a decided start takes        the start stands. The occasion it replaced
 effect, which is the ABORT whose access phase   ends with ABANDONED, and the new occasion ends
 follows the accepted TLAST of the pending       with ABORTED before it issues a job, every job
 GO's buffer by one cycle                        skipped and its buffer consumed. An ABORT whose
