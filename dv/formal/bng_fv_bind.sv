@@ -26,7 +26,9 @@ bind bng_list_sort bng_fv_list_sort u_fv_list_sort (
     .out_valid_o  (out_valid_o),
     .surv_metric_o(surv_metric_o),
     .surv_src_o   (surv_src_o),
-    .surv_valid_o (surv_valid_o)
+    .surv_valid_o (surv_valid_o),
+    .s1_valid_q   (s1_valid_q),
+    .rank         (rank)
 );
 
 bind bng_ratrec_combine bng_fv_ratrec_combine u_fv_ratrec_combine (
@@ -67,9 +69,13 @@ bind bng_sched bng_fv_sched_own #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .go_i           (go_i),
+    .go_buffer_i    (go_buffer_i),
+    .go_reuse_i     (go_reuse_i),
     .abort_i        (abort_i),
+    .discard_i      (discard_i),
     .go_full_o      (go_full_o),
     .owned_o        (owned_o),
+    .valid_i        (valid_i),
     .filling_i      (filling_i),
     .fill_start_i   (fill_start_i),
     .job_valid_o    (job_valid_o),
@@ -82,8 +88,11 @@ bind bng_sched bng_fv_sched_own #(
     .result_occasion({result_i[1].job.occasion, result_i[0].job.occasion}),
     .start_d        (start_d),
     .start          (start),
+    .pend_valid_q   (pend_valid_q),
     .pend_buffer_q  (pend_buffer_q),
+    .pend_reuse_q   (pend_reuse_q),
     .run_valid_q    (run_valid_q),
+    .limit_end      (limit_end),
     .run_buffer_q   (run_buffer_q),
     .held_q         (held_q),
     .head_occ       (head_occ),
@@ -108,6 +117,20 @@ bind bng_ingress bng_fv_ingress_own u_fv_ingress_own (
 );
 
 bind bng_sched_enum bng_fv_sched_enum u_fv_sched_enum (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .issue_i       (issue_i),
+    .flush_i       (flush_i),
+    .run_occasion_i(run_occasion_i),
+    .run_buffer_i  (run_buffer_i),
+    .job_valid_o   (job_valid_o),
+    .job_o         (job_o),
+    .job_ready_i   (job_ready_i),
+    .offer_o       (offer_o),
+    .remaining_o   (remaining_o)
+);
+
+bind bng_sched_scan bng_fv_sched_enum u_fv_sched_enum (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .issue_i       (issue_i),

@@ -5,8 +5,15 @@
 `include "bng_fv.svh"
 
 // Candidates are ordered by validity, then metric, then index, which is the
-// tie rule. The survivors must be in that order, distinct, copied from their
-// sources, and ahead of every candidate left out.
+// tie rule. Survivor k must be a copy of the one candidate with exactly k
+// candidates ahead of it in the set that entered two cycles before. Because
+// the order is total, every count below 2L belongs to exactly one candidate.
+//
+// One solver call cannot hold the whole set, so the proof is split. The rank
+// lemmas of candidate i (BNG_FV_LIST_SORT_LEMMA = i) tie the network's second
+// stage to the count of candidates ahead of i and keep the ranks distinct.
+// The survivor of rank k (BNG_FV_LIST_SORT_RANK = k) is then proved with every
+// lemma assumed. A simulation asserts all of them.
 module bng_fv_list_sort
   import bng_pkg::*;
 (
@@ -18,7 +25,11 @@ module bng_fv_list_sort
     input logic                       out_valid_o,
     input metric_t [  L-1:0]          surv_metric_o,
     input logic    [  L-1:0][LOG_L:0] surv_src_o,
-    input logic    [  L-1:0]          surv_valid_o
+    input logic    [  L-1:0]          surv_valid_o,
+
+    // Second stage, for the rank lemmas only
+    input logic                       s1_valid_q,
+    input logic    [2*L-1:0][LOG_L:0] rank
 );
 
   localparam int unsigned NumCand = 2 * L;
@@ -26,6 +37,7 @@ module bng_fv_list_sort
   localparam int unsigned OrderW = 1 + METRIC_W + IndexW;
 
   typedef logic [OrderW-1:0] order_t;
+  typedef logic [IndexW-1:0] count_t;
 
   `BNG_FV_START_IN_RESET
 
@@ -57,19 +69,29 @@ module bng_fv_list_sort
   // Order of the set that leaves now
   // ==========================================================================
 
-  // Sort key of candidate i: invalid after valid, then metric, then index
-  function automatic order_t order_of(int unsigned index);
+  // Sort key of candidate i of the set in stage 1 or 2: invalid after valid,
+  // then metric, then index
+  function automatic order_t order_in(int unsigned stage, int unsigned index);
     logic valid;
-    valid = cand_valid_q[1][index];
-    return {!valid, valid ? metric_q[1][index] : metric_t'(0), IndexW'(index)};
+    valid = cand_valid_q[stage][index];
+    return {!valid, valid ? metric_q[stage][index] : metric_t'(0), IndexW'(index)};
   endfunction
 
-  order_t [      L-1:0] surv_order;
-  logic   [      L-1:0] surv_copied;
-  logic   [      L-2:0] surv_ascending;
-  logic   [      L-1:0] surv_distinct;
-  logic   [NumCand-1:0] chosen;
-  logic   [NumCand-1:0] left_behind;
+  function automatic order_t order_of(int unsigned index);
+    return order_in(1, index);
+  endfunction
+
+  order_t [      L-1:0]              surv_order;
+  logic   [      L-1:0]              surv_copied;
+  logic   [      L-2:0]              surv_ascending;
+  logic   [      L-1:0]              surv_distinct;
+  logic   [NumCand-1:0]              chosen;
+  logic   [NumCand-1:0]              left_behind;
+  count_t [NumCand-1:0]              ahead_q;
+  logic   [      L-1:0][NumCand-1:0] rank_held;
+  count_t [NumCand-1:0]              ahead_in_stage;
+  logic   [NumCand-1:0]              rank_counted;
+  logic   [NumCand-1:0][NumCand-1:0] rank_apart;
 
   always_comb begin
     chosen = '0;
@@ -98,6 +120,51 @@ module bng_fv_list_sort
     end
   end
 
+  // Candidates ahead of each candidate, counted while the set is in the second
+  // stage and kept for the cycle it leaves, and the survivor each count selects
+  always_comb begin
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      ahead_in_stage[i] = '0;
+      for (int unsigned j = 0; j < NumCand; j++) begin
+        if (j != i) begin
+          ahead_in_stage[i] = ahead_in_stage[i] + count_t'(order_in(0, j) < order_in(0, i));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ahead_q <= ahead_in_stage;
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < L; k++) begin
+      for (int unsigned i = 0; i < NumCand; i++) begin
+        rank_held[k][i] = ahead_q[i] != count_t'(k) ||
+                          (surv_src_o[k] == IndexW'(i) && surv_valid_o[k] == cand_valid_q[1][i] &&
+                           (!surv_valid_o[k] || surv_metric_o[k] == metric_q[1][i]));
+      end
+    end
+  end
+
+  // Each pair of candidates belongs to the lemma of one of them, chosen so
+  // that every lemma holds L - 1 or L pairs
+  function automatic logic pair_of(int unsigned i, int unsigned j);
+    int unsigned distance;
+    distance = (j + NumCand - i) % NumCand;
+    return (distance >= 1 && distance < L) || (distance == L && i < L);
+  endfunction
+
+  // Rank lemmas on the set in the second stage
+  always_comb begin
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      rank_counted[i] = rank[i] == ahead_in_stage[i];
+      for (int unsigned j = 0; j < NumCand; j++) begin
+        rank_apart[i][j] = !pair_of(i, j) || rank[i] != rank[j];
+      end
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -105,14 +172,44 @@ module bng_fv_list_sort
 `ifdef BNG_FORMAL
   LatencyTwo :
   assert property (@(posedge clk_i) !rst_ni || out_valid_o == valid_q[1]);
-  SurvivorsCopied :
-  assert property (@(posedge clk_i) !rst_ni || !out_valid_o || &surv_copied);
-  SurvivorsDistinct :
-  assert property (@(posedge clk_i) !rst_ni || !out_valid_o || &surv_distinct);
-  SurvivorsAscending :
-  assert property (@(posedge clk_i) !rst_ni || !out_valid_o || &surv_ascending);
-  OthersFollow :
-  assert property (@(posedge clk_i) !rst_ni || !out_valid_o || &left_behind);
+
+`ifdef BNG_FV_LIST_SORT_RANK
+  localparam int CheckedRank = `BNG_FV_LIST_SORT_RANK;
+`else
+  localparam int CheckedRank = -1;
+`endif
+`ifdef BNG_FV_LIST_SORT_LEMMA
+  localparam int CheckedLemma = `BNG_FV_LIST_SORT_LEMMA;
+`else
+  localparam int CheckedLemma = -1;
+`endif
+
+  // Lemmas are asserted in their own task and assumed in the survivor tasks
+  for (genvar i = 0; i < NumCand; i++) begin : gen_lemma
+    if (CheckedLemma == i) begin : gen_assert
+      RankCounted :
+      assert property (@(posedge clk_i) !rst_ni || !s1_valid_q || rank_counted[i]);
+      RanksDistinct :
+      assert property (@(posedge clk_i) !rst_ni || !s1_valid_q || &rank_apart[i]);
+    end else if (CheckedRank >= 0) begin : gen_assume
+      RankCounted :
+      assume property (@(posedge clk_i) !rst_ni || !s1_valid_q || rank_counted[i]);
+      RanksDistinct :
+      assume property (@(posedge clk_i) !rst_ni || !s1_valid_q || &rank_apart[i]);
+    end
+  end
+
+  for (genvar k = 0; k < L; k++) begin : gen_rank
+    if (CheckedRank == k) begin : gen_checked
+      SurvivorRanked :
+      assert property (@(posedge clk_i) !rst_ni || !out_valid_o || &rank_held[k]);
+    end
+  end
+
+  // The whole-set forms below follow from SurvivorRanked, and are too large for
+  // one solver call, so they are checked in simulation only
+  logic unused_whole_set;
+  assign unused_whole_set = ^{surv_copied, surv_ascending, surv_distinct, left_behind};
 `else
   LatencyTwo :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##2 out_valid_o)
@@ -132,6 +229,21 @@ module bng_fv_list_sort
   OthersFollow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> &left_behind)
   else $error("%m: OthersFollow failed");
+
+  for (genvar i = 0; i < NumCand; i++) begin : gen_lemma
+    RankCounted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> rank_counted[i])
+    else $error("%m: RankCounted failed for candidate %0d", i);
+    RanksDistinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> &rank_apart[i])
+    else $error("%m: RanksDistinct failed for candidate %0d", i);
+  end
+
+  for (genvar k = 0; k < L; k++) begin : gen_rank
+    SurvivorRanked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> &rank_held[k])
+    else $error("%m: SurvivorRanked failed for survivor %0d", k);
+  end
 `endif
 
 endmodule

@@ -8,6 +8,7 @@
 module bng_fv_own_top
   import bng_pkg::*;
 #(
+    parameter build_e      Build    = BUILD_UE,
     parameter int unsigned NumCores = 2
 ) (
     input logic clk_i,
@@ -89,7 +90,7 @@ module bng_fv_own_top
   );
 
   bng_sched #(
-      .Build   (BUILD_UE),
+      .Build   (Build),
       .NumCores(NumCores)
   ) u_sched (
       .clk_i         (clk_i),

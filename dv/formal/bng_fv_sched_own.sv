@@ -5,9 +5,11 @@
 `include "bng_fv.svh"
 
 // A buffer is taken only by an occasion start decided on it, stays owned
-// while that start takes effect, while its occasion issues and while rate
-// recovery offers or reads a job of it, and is released in the cycle after
-// the last of these ends.
+// while that start takes effect, while its occasion issues, while rate
+// recovery offers or reads a job of it and while it is held after a SCAN_LIMIT
+// end, and is released in the cycle after the last of these ends. The hold is
+// followed here from its rules, so the scheduler's own hold flag is used only
+// by a proof helper.
 module bng_fv_sched_own
   import bng_pkg::*;
 #(
@@ -16,9 +18,13 @@ module bng_fv_sched_own
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            go_i,
+    input logic                            go_buffer_i,
+    input logic                            go_reuse_i,
     input logic                            abort_i,
+    input logic [ NUM_BUFS-1:0]            discard_i,
     input logic                            go_full_o,
     input logic [ NUM_BUFS-1:0]            owned_o,
+    input logic [ NUM_BUFS-1:0]            valid_i,
     input logic [ NUM_BUFS-1:0]            filling_i,
     input logic [ NUM_BUFS-1:0]            fill_start_i,
     input logic                            job_valid_o,
@@ -33,8 +39,11 @@ module bng_fv_sched_own
     // Occasion state, named in the specification as the running occasion
     input logic                start_d,
     input logic                start,
+    input logic                pend_valid_q,
     input logic                pend_buffer_q,
+    input logic                pend_reuse_q,
     input logic                run_valid_q,
+    input logic                limit_end,
     input logic                run_buffer_q,
     input logic [NUM_BUFS-1:0] held_q,
     input logic [   OCC_W-1:0] head_occ,
@@ -54,6 +63,10 @@ module bng_fv_sched_own
   logic [NUM_BUFS-1:0] offered_on;
   logic [NUM_BUFS-1:0] accepted_on;
   logic [NUM_BUFS-1:0] unclaimed;
+  logic [NUM_BUFS-1:0] limit_on;
+  logic [NUM_BUFS-1:0] fresh_go_on;
+  logic [NUM_BUFS-1:0] hold_next;
+  logic [NUM_BUFS-1:0] hold_q;
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BUFS; b++) begin
@@ -63,7 +76,36 @@ module bng_fv_sched_own
       offered_on[b]  = job_valid_o && job_buffer == 1'(b);
       accepted_on[b] = offered_on[b] && job_ready_i;
       unclaimed[b]   = !start_on[b] && !starting_on[b] && !running_on[b] && !offered_on[b] &&
-                       rr_idle_i && !held_q[b];
+                       rr_idle_i && !hold_q[b];
+    end
+  end
+
+  // ==========================================================================
+  // Hold after a SCAN_LIMIT end
+  // ==========================================================================
+
+  // The hold begins when an occasion on the buffer ends with SCAN_LIMIT, and
+  // ends when an occasion starts on the buffer, at a DISCARD of it, or once a
+  // GO without REUSE for it is pending, which also keeps a hold from beginning.
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BUFS; b++) begin
+      limit_on[b] = limit_end && run_buffer_q == 1'(b);
+      if (go_i) begin
+        fresh_go_on[b] = !go_reuse_i && go_buffer_i == 1'(b);
+      end else begin
+        fresh_go_on[b] = pend_valid_q && !abort_i && !start_d && !pend_reuse_q &&
+                         pend_buffer_q == 1'(b);
+      end
+      hold_next[b] = (hold_q[b] || limit_on[b]) && !starting_on[b] && !discard_i[b] &&
+                     !fresh_go_on[b];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_next;
     end
   end
 
@@ -178,6 +220,17 @@ module bng_fv_sched_own
                    &(~(start_on | starting_on) | ~(filling_i | fill_start_i)));
   ReleasedNextCycle :
   assert property (@(posedge clk_i) !rst_ni || &(~prev_unclaimed_q | ~owned_o));
+  HeldKeepsOwned :
+  assert property (@(posedge clk_i) !rst_ni || &(~hold_q | owned_o));
+  HeldStaysEmpty :
+  assert property (@(posedge clk_i) !rst_ni || &(~hold_q | ~valid_i));
+
+  // The scheduler's hold flag follows the same rules, and a start consumes
+  // the valid flag of its buffer, which induction needs
+  HelperHold :
+  assert property (@(posedge clk_i) !rst_ni || held_q == hold_q);
+  HelperStartConsumesValid :
+  assert property (@(posedge clk_i) !rst_ni || &(~(starting_on | running_on) | ~valid_i));
 `else
   for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_properties
     TakenOnlyAtStart :
@@ -203,7 +256,20 @@ module bng_fv_sched_own
     ReleasedNextCycle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unclaimed[b] |=> !owned_o[b])
     else $error("%m: ReleasedNextCycle failed");
+    HeldKeepsOwned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q[b] |-> owned_o[b])
+    else $error("%m: HeldKeepsOwned failed");
+    HeldStaysEmpty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q[b] |-> !valid_i[b])
+    else $error("%m: HeldStaysEmpty failed");
   end
+  HelperHold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q == hold_q)
+  else $error("%m: HelperHold failed");
+  HelperStartConsumesValid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((starting_on | running_on) & valid_i) == '0)
+  else $error("%m: HelperStartConsumesValid failed");
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -f rtl/bng_ue.f -f dv/formal/bng_fv.f --top bng_ratrec_combine
+read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -f rtl/bng_ue.f rtl/bng_sched_scan.sv -f dv/formal/bng_fv.f --top bng_ratrec_combine
 prep -top bng_ratrec_combine
 setundef -undriven -anyseq
 

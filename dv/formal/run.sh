@@ -9,22 +9,49 @@
 # A proof is <sby file>/<task>, or <sby file> without tasks. Every run has its
 # own time limit, and anything but PASS fails a proof. A fault is a row of
 # dv/formal/faults.tsv, applied to a copy of rtl/ under the build folder, and
-# anything but FAIL from its proof leaves it uncaught.
+# anything but FAIL from its proof leaves it uncaught. FORMAL_JOBS runs are
+# started side by side, and each sby run keeps to one process per engine.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 out=${FORMAL_BUILD:-build/formal}
 limit=${FORMAL_TIMEOUT:-240}
-proofs=${FORMAL_PROOFS:-"fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8 ownership sc_leaf/prove
-                        sc_leaf/cover"}
+jobs=${FORMAL_JOBS:-$(($(nproc) / 2))}
+((jobs >= 1)) || jobs=1
+
+# Selection network: rank lemmas of each candidate, then each survivor
+list_sort=""
+for i in $(seq 0 15); do list_sort+=" list_sort/l$i"; done
+for k in $(seq 0 7); do list_sort+=" list_sort/r$k"; done
+
+proofs=${FORMAL_PROOFS:-"ownership/enum $list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8
+                        ownership/ue ownership/scan sc_leaf/prove sc_leaf/cover"}
 table=dv/formal/faults.tsv
 fault_depth=${FORMAL_FAULT_DEPTH:-10}
+
+# Time limits above FORMAL_TIMEOUT. The bounded run with the ue enumerator
+# itself unrolls the whole scheduler and ingress, and its last frames take
+# minutes each on a loaded machine.
+declare -A long_limit=([ownership/enum]=$((2 * limit)))
+
+# Runs the command once per word of $2 with at most $jobs at a time
+run_parallel() {
+  local command=$1 item
+  for item in $2; do
+    while (($(jobs -rp | wc -l) >= jobs)); do
+      wait -n || true
+    done
+    $command "$item" &
+  done
+  wait || true
+}
 
 # One proof in folder $1 (a tree holding rtl/ and dv/formal/), work in $2.
 # Prints status, engine, kind of result and seconds.
 run_proof() {
   local tree=$1 work=$2 proof=$3 file task config engine mode depth status start kind
+  local allowed=${long_limit[$proof]:-$limit}
   file=${proof%%/*}
   task=${proof#"$file"}
   task=${task#/}
@@ -36,14 +63,14 @@ run_proof() {
   rm -rf "$work"
   mkdir -p "$(dirname "$work")"
   start=$SECONDS
-  (cd "$tree" && timeout "$limit" sby -f "dv/formal/$file.sby" -d "$work" $task) > "$work.log" 2>&1 ||
+  (cd "$tree" && timeout "$allowed" sby -f "dv/formal/$file.sby" -d "$work" $task) > "$work.log" 2>&1 ||
     true
   status=$(cat "$work/status" 2>/dev/null | cut -d' ' -f1 || true)
   grep -q 'DONE' "$work.log" || status=TIMEOUT
   case $mode in
     bmc) kind="bounded, depth $depth" ;;
     prove) if grep -q 'successful proof by k-induction' "$work.log"; then
-             kind="k-induction, depth $depth"
+             kind="unbounded, k-induction depth $depth"
            else
              kind="unbounded"
            fi ;;
@@ -57,46 +84,57 @@ case ${1:-} in
   proofs)
     shift
     [[ $# -gt 0 ]] && proofs="$*"
+    start=$SECONDS
+    mkdir -p "$out"
+
+    # Each run leaves one result line, and the lines are printed in list order
+    prove_one() {
+      local proof=$1 work
+      work=$out/${proof/\//-}
+      rm -f "$work.result"
+      run_proof . "$work" "$proof" > "$work.result" 2>&1 || true
+    }
+    run_parallel prove_one "$proofs"
+
     failed=0
     for proof in $proofs; do
-      IFS='|' read -r status engine kind seconds < <(run_proof . "$out/${proof/\//-}" "$proof") ||
-        status=ERROR
+      work=$out/${proof/\//-}
+      IFS='|' read -r status engine kind seconds < "$work.result" || status=ERROR
       if [[ $status == PASS ]]; then
         echo "formal: $proof PASS ($engine, $kind, ${seconds} s)"
       else
         failed=$((failed + 1))
-        echo "formal: $proof $status ($engine, ${seconds} s), see $out/${proof/\//-}.log"
-        grep -h 'failed assertion' "$out/${proof/\//-}.log" | sed 's/^.*summary: */  /' | sort -u || true
+        echo "formal: $proof ${status:-ERROR} ($engine, ${seconds:-?} s), see $work.log"
+        grep -h 'failed assertion' "$work.log" | sed 's/^.*summary: */  /' | sort -u || true
       fi
     done
-    echo "formal: $(wc -w <<<"$proofs") proofs, $failed failed"
+    echo "formal: $(wc -w <<<"$proofs") proofs, $failed failed, $jobs side by side, $((SECONDS - start)) s"
     [[ $failed -eq 0 ]]
     ;;
 
   faults)
     shift
-    failed=0
-    count=0
-    while IFS=$'\t' read -r name proof file old new; do
-      [[ -z $name || $name == \#* ]] && continue
-      [[ $# -gt 0 && " $* " != *" $name "* ]] && continue
-      count=$((count + 1))
+
+    # One fault in its own copy, leaving its result line in the copy
+    try_fault() {
+      local name=$1 proof file old new tree sby_file status engine kind seconds caught
+      IFS=$'\t' read -r name proof file old new < <(awk -F'\t' -v n="$name" '$1 == n' "$table")
       tree=$out/faults/$name
+      rm -f "$tree.result"
       rm -rf "$tree"
       mkdir -p "$tree/dv"
       cp -r rtl "$tree/rtl"
       cp -r dv/formal "$tree/dv/formal"
       if [[ $(grep -cF -- "$old" "$tree/$file") -ne 1 ]]; then
-        failed=$((failed + 1))
-        echo "formal-faults: $name NOT APPLIED, the text is not once in $file"
-        continue
+        echo "formal-faults: $name NOT APPLIED, the text is not once in $file" > "$tree.result"
+        return
       fi
       OLD=$old NEW=$new perl -pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$tree/$file"
 
       # The base case of a k-induction proof is deepened in the copy, so that
       # the fault shows as a counterexample from reset
       sby_file=$tree/dv/formal/${proof%%/*}.sby
-      if grep -q '^smtbmc' "$sby_file" && grep -qE '^([a-z0-9]+: )?mode prove' "$sby_file"; then
+      if grep -qE '^([a-z0-9]+: )?smtbmc' "$sby_file" && grep -qE '^([a-z0-9]+: )?mode prove' "$sby_file"; then
         sed -i -E "s/^(([a-z0-9]+: )?depth) [0-9]+$/\1 $fault_depth/" "$sby_file"
       fi
       IFS='|' read -r status engine kind seconds < <(run_proof "$tree" "$tree/work" "$proof") ||
@@ -112,14 +150,29 @@ case ${1:-} in
       fi
 
       if [[ $status == FAIL && -n $caught ]]; then
-        echo "formal-faults: $name caught by $proof ($caught, ${seconds} s)"
+        echo "formal-faults: $name caught by $proof ($caught, ${seconds} s)" > "$tree.result"
       else
-        failed=$((failed + 1))
-        echo "formal-faults: $name NOT CAUGHT, $proof gave $status, see $tree/work.log"
+        echo "formal-faults: $name NOT CAUGHT, $proof gave $status, see $tree/work.log" > "$tree.result"
       fi
+    }
+
+    names=""
+    while IFS=$'\t' read -r name _; do
+      [[ -z $name || $name == \#* ]] && continue
+      [[ $# -gt 0 && " $* " != *" $name "* ]] && continue
+      names+=" $name"
     done < "$table"
-    echo "formal-faults: $count faults, $failed not caught"
-    [[ $count -gt 0 && $failed -eq 0 ]]
+    mkdir -p "$out/faults"
+    run_parallel try_fault "$names"
+
+    failed=0
+    for name in $names; do
+      line=$(cat "$out/faults/$name.result" 2>/dev/null || echo "formal-faults: $name NOT RUN")
+      echo "$line"
+      [[ $line == *" caught by "* ]] || failed=$((failed + 1))
+    done
+    echo "formal-faults: $(wc -w <<<"$names") faults, $failed not caught"
+    [[ -n $names && $failed -eq 0 ]]
     ;;
 
   *)
