@@ -1684,7 +1684,8 @@ class bng_top_tests;
   // and leaves buffer 1 valid. One that acts in the cycle the start takes
   // effect or later finds the new occasion started: the running one is
   // abandoned only, the new one is aborted, and buffer 1 is consumed. The
-  // first offset that starts is the cycle the start takes effect.
+  // latest TLAST that still lets the occasion start puts the ABORT in the
+  // cycle the start takes effect.
   task automatic t_abort_at_start();
     bng_occ_cfg run_cfg = cfg_base(24);
     bng_occ_cfg new_cfg = cfg_base(8);
