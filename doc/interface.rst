@@ -451,7 +451,12 @@ by writing RING_RD. A write response with SLVERR or DECERR sets IRQ_STATUS.ERROR
 and the slot still counts as written. OCC_DONE is set when the write response
 of an end record returns.
 
-CTRL.HALT stops new bursts. A burst already started completes. STATUS.AXI_IDLE
+CTRL.HALT stops new bursts. A burst already started completes. While HALT is
+set the DMA still accepts results and end records into its queue of four
+records and counts them (section 3.2). A result without a detection needs no
+queue slot, so decodes that find nothing go on, and a detection or end record
+that finds the queue full waits in its core or in the scheduler. The queued
+records are written once HALT is cleared, and are lost at a reset. STATUS.AXI_IDLE
 is set when no burst is outstanding. The block must be reset only together
 with its interconnect, or after HALT has been set and AXI_IDLE seen.
 
@@ -531,11 +536,13 @@ ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate rec
 cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
 recovery                                        or ABANDONED is set only when a job is left
                                                 unissued after that cycle
-HALT write and a burst ready to start           every record the DMA has taken by the access
-                                                cycle is written, at most four. With AWREADY
-                                                high, the last of their AWVALID rises in the
-                                                second cycle after the access phase. No other
-                                                record is taken while HALT is set
+HALT write and a burst ready to start           every record whose burst the DMA has started
+                                                by the access cycle is written, at most four.
+                                                With AWREADY high, the last of their AWVALID
+                                                rises in the second cycle after the access
+                                                phase. No other burst starts while HALT is
+                                                set, although results are still queued and
+                                                counted (section 5.5)
 DISCARDn and the TLAST of a fill into buffer    the discard acts in the cycle after its access
 n                                               phase. A TLAST accepted in that cycle or later
                                                 leaves the buffer valid, and an earlier one is
