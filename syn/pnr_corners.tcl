@@ -22,9 +22,9 @@ foreach corner $::env(CORNERS) {
   puts $summary [format "%-8s %-22s %12.1f ps" $corner "total hold slack" \
     [total_negative_slack -min -corner $corner]]
 
-  report_checks -corner $corner -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  report_checks -corner $corner -path_delay max -group_path_count 5 -endpoint_path_count 1 -sort_by_slack \
     -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/6_paths_max_$corner.rpt
-  report_checks -corner $corner -path_delay min -group_path_count 5 -endpoint_path_count 1 \
+  report_checks -corner $corner -path_delay min -group_path_count 5 -endpoint_path_count 1 -sort_by_slack \
     -digits 1 > $::env(REPORTS_DIR)/6_paths_min_$corner.rpt
 }
 close $summary
