@@ -5,11 +5,13 @@
 
 import argparse
 import functools
+import hashlib
 import math
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -98,14 +100,61 @@ def run_core(core, vectors, rntis, seed):
     return [*map(int, counts.groups()), int(passed.group(1))]
 
 
+def source_tag():
+    """Hash of the sources behind an RTL result, so a saved point is reused only for the same tree."""
+    digest = hashlib.sha256()
+    for folder in ("rtl", "dv/core", "dv/common", "dv/formal", "model"):
+        for root, _, files in sorted(os.walk(folder)):
+            if "build" in root.split(os.sep):
+                continue
+            for name in sorted(files):
+                if name.endswith((".sv", ".svh", ".f", ".vlt", ".c", ".h", ".mk")):
+                    with open(os.path.join(root, name), "rb") as file:
+                        digest.update(name.encode() + file.read())
+    return digest.hexdigest()[:16]
+
+
 def rtl_runs(model, core, seed, work, jobs, rntis, points):
-    """Totals [frames, block errors, detections, early] per key, and the wall time."""
+    """Totals [frames, block errors, detections, early] per key, and the wall time.
+
+    Each point's totals are saved in work as soon as its last piece ends, and a
+    later run of the same sources takes them from there, so a long run can be
+    stopped and continued.
+    """
     os.makedirs(work, exist_ok=True)
+    tag = source_tag()
     start = time.time()
-    futures = []
+    totals, pending, futures = {}, {}, []
+    lock = threading.Lock()
+
+    def saved_name(key):
+        return os.path.join(work, "_".join(map(str, key)) + f"-{seed}-{rntis}.result")
+
+    def piece_done(key, future):
+        if future.cancelled() or future.exception():
+            return
+        with lock:
+            entry = totals.setdefault(key, [0, 0, 0, 0])
+            for i, value in enumerate(future.result()):
+                entry[i] += value
+            pending[key] -= 1
+            if pending[key] == 0:
+                with open(saved_name(key) + ".tmp", "w", encoding="utf-8") as file:
+                    file.write(" ".join([tag, *map(str, entry)]) + "\n")
+                os.replace(saved_name(key) + ".tmp", saved_name(key))
+                print(f"rtl point {' '.join(map(str, key))}: frames {entry[0]} block errors {entry[1]} "
+                      f"detections {entry[2]} early {entry[3]}, {time.time() - start:.0f} s", flush=True)
+
     pool = ThreadPoolExecutor(max_workers=jobs)
     try:
         for key, encode_args, check in points:
+            if os.path.exists(saved_name(key)):
+                with open(saved_name(key), encoding="utf-8") as file:
+                    saved_tag, *counts = file.read().split()
+                if saved_tag == tag and len(counts) == 4:
+                    totals[key] = [int(value) for value in counts]
+                    print(f"rtl point {' '.join(map(str, key))}: taken from {saved_name(key)}", flush=True)
+                    continue
             # Encode only a little ahead of the RTL to bound the disk space
             while sum(not future.done() for _, future in futures) > 2 * jobs:
                 time.sleep(0.5)
@@ -118,14 +167,15 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
             if encoded.returncode:
                 raise RuntimeError(f"encode {key}: {encoded.stderr.strip()}")
             check(path)
-            for piece in split_vectors(path, jobs):
-                futures.append((key, pool.submit(run_core, core, piece, rntis, seed)))
+            pieces = split_vectors(path, jobs)
+            pending[key] = len(pieces)
+            for piece in pieces:
+                future = pool.submit(run_core, core, piece, rntis, seed)
+                future.add_done_callback(functools.partial(piece_done, key))
+                futures.append((key, future))
 
-        totals = {}
-        for key, future in futures:
-            entry = totals.setdefault(key, [0, 0, 0, 0])
-            for i, value in enumerate(future.result()):
-                entry[i] += value
+        for _, future in futures:
+            future.result()
     finally:
         pool.shutdown(cancel_futures=True)
     return totals, time.time() - start
