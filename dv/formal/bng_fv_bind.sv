@@ -119,6 +119,7 @@ bind bng_ingress bng_fv_ingress_own u_fv_ingress_own (
 bind bng_sched_enum bng_fv_sched_enum u_fv_sched_enum (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .start_i       (start_i),
     .issue_i       (issue_i),
     .flush_i       (flush_i),
     .run_occasion_i(run_occasion_i),
@@ -127,12 +128,16 @@ bind bng_sched_enum bng_fv_sched_enum u_fv_sched_enum (
     .job_o         (job_o),
     .job_ready_i   (job_ready_i),
     .offer_o       (offer_o),
-    .remaining_o   (remaining_o)
+    .remaining_o   (remaining_o),
+    .pipe_busy     (m_valid_q || v_valid_q)
 );
 
-bind bng_sched_scan bng_fv_sched_enum u_fv_sched_enum (
+bind bng_sched_scan bng_fv_sched_enum #(
+    .CheckEnv(1'b0)
+) u_fv_sched_enum (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .start_i       (start_i),
     .issue_i       (issue_i),
     .flush_i       (flush_i),
     .run_occasion_i(run_occasion_i),
@@ -141,5 +146,6 @@ bind bng_sched_scan bng_fv_sched_enum u_fv_sched_enum (
     .job_o         (job_o),
     .job_ready_i   (job_ready_i),
     .offer_o       (offer_o),
-    .remaining_o   (remaining_o)
+    .remaining_o   (remaining_o),
+    .pipe_busy     (1'b0)
 );

@@ -6,15 +6,24 @@
 
 // A job is offered only while its occasion issues, into a free output, and
 // carries that occasion and its buffer. An offered job stays valid and stable
-// until accepted. The ownership proof assumes this contract (Assume = 1), and
+// until accepted. The ownership proofs assume this contract (Assume = 1), and
 // the enumerator proof and every simulation check it.
+//
+// The enumerator in turn relies on the scheduler: a start comes only while
+// nothing issues or with a flush, and an occasion that issues with jobs left
+// keeps issuing until it is flushed. The enumerator proof (BNG_FV_ENUM_ALONE)
+// assumes these two rules, and every simulation of the ue build checks them
+// (CheckEnv). The scan build ends an occasion at the 96th decode with jobs
+// left, so the second rule does not apply to it.
 module bng_fv_sched_enum
   import bng_pkg::*;
 #(
-    parameter bit Assume = 1'b0
+    parameter bit Assume   = 1'b0,
+    parameter bit CheckEnv = 1'b1
 ) (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             start_i,
     input logic             issue_i,
     input logic             flush_i,
     input logic [OCC_W-1:0] run_occasion_i,
@@ -23,14 +32,34 @@ module bng_fv_sched_enum
     input job_t             job_o,
     input logic             job_ready_i,
     input logic             offer_o,
-    input logic             remaining_o
+    input logic             remaining_o,
+
+    // Jobs picked and not yet offered, for the proof helper only
+    input logic             pipe_busy
 );
+
+  `BNG_FV_START_IN_RESET
 
   logic offer_ok;
   logic free_ok;
 
+  logic issuing_q;
+  logic start_ok;
+  logic issue_ok;
+
   assign offer_ok = !offer_o || (issue_i && !flush_i && remaining_o);
   assign free_ok  = !offer_o || !job_valid_o || job_ready_i;
+  assign start_ok = !start_i || flush_i || !issue_i;
+  assign issue_ok = !issuing_q || issue_i || flush_i;
+
+  // Occasion issuing with jobs left in the previous cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q <= 1'b0;
+    end else begin
+      issuing_q <= issue_i && !flush_i && remaining_o;
+    end
+  end
 
 `ifdef BNG_FORMAL
   logic             prev_offer_q;
@@ -75,6 +104,22 @@ module bng_fv_sched_enum
     JobOfRunningOccasion :
     assume property (@(posedge clk_i) !rst_ni || run_ok);
   end else begin : gen_assert
+`ifdef BNG_FV_ENUM_ALONE
+    if (CheckEnv) begin : gen_environment
+      StartWhenIdle :
+      assume property (@(posedge clk_i) !rst_ni || start_ok);
+      IssueHeld :
+      assume property (@(posedge clk_i) !rst_ni || issue_ok);
+
+      // A picked job waits only while its occasion issues, which induction
+      // needs
+      HelperPipeIssuing :
+      assert property (@(posedge clk_i) !rst_ni || !pipe_busy || issue_i || flush_i);
+    end
+`else
+    logic unused_environment;
+    assign unused_environment = ^{start_ok, issue_ok, pipe_busy, CheckEnv};
+`endif
     OfferWhileIssuing :
     assert property (@(posedge clk_i) !rst_ni || offer_ok);
     OfferIntoFreeOutput :
@@ -113,6 +158,20 @@ module bng_fv_sched_enum
       run_buffer_i
   ))
   else $error("%m: JobOfRunningOccasion failed");
+  if (CheckEnv) begin : gen_environment
+    StartWhenIdle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start_ok)
+    else $error("%m: StartWhenIdle failed");
+    IssueHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ok)
+    else $error("%m: IssueHeld failed");
+    HelperPipeIssuing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_busy |-> issue_i || flush_i)
+    else $error("%m: HelperPipeIssuing failed");
+  end else begin : gen_no_environment
+    logic unused_environment;
+    assign unused_environment = ^{start_ok, issue_ok, pipe_busy};
+  end
   // Assume only selects the proof form
   logic unused_assume;
   assign unused_assume = Assume;

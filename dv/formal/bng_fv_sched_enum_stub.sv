@@ -52,11 +52,20 @@ module bng_sched_enum
   assign {job_valid_o, job_o, offer_o, remaining_o, skipped_o, skipped_jobs_o, invalid_o,
           short_fill_o} = free_q;
 
+  // The bound contract checker reads the pick pipeline, which the stub lacks
+  logic m_valid_q;
+  logic v_valid_q;
+
+  assign m_valid_q = 1'b0;
+  assign v_valid_q = 1'b0;
+
   bng_fv_sched_enum #(
-      .Assume(1'b1)
+      .Assume  (1'b1),
+      .CheckEnv(1'b0)
   ) u_contract (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .start_i       (start_i),
       .issue_i       (issue_i),
       .flush_i       (flush_i),
       .run_occasion_i(run_occasion_i),
@@ -65,7 +74,8 @@ module bng_sched_enum
       .job_o         (job_o),
       .job_ready_i   (job_ready_i),
       .offer_o       (offer_o),
-      .remaining_o   (remaining_o)
+      .remaining_o   (remaining_o),
+      .pipe_busy     (1'b0)
   );
 
 endmodule

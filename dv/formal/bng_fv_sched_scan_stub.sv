@@ -57,10 +57,12 @@ module bng_sched_scan
           short_fill_o} = free_q;
 
   bng_fv_sched_enum #(
-      .Assume(1'b1)
+      .Assume  (1'b1),
+      .CheckEnv(1'b0)
   ) u_contract (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .start_i       (start_i),
       .issue_i       (issue_i),
       .flush_i       (flush_i),
       .run_occasion_i(run_occasion_i),
@@ -69,7 +71,8 @@ module bng_sched_scan
       .job_o         (job_o),
       .job_ready_i   (job_ready_i),
       .offer_o       (offer_o),
-      .remaining_o   (remaining_o)
+      .remaining_o   (remaining_o),
+      .pipe_busy     (1'b0)
   );
 
 endmodule

@@ -25,15 +25,16 @@ list_sort=""
 for i in $(seq 0 15); do list_sort+=" list_sort/l$i"; done
 for k in $(seq 0 7); do list_sort+=" list_sort/r$k"; done
 
-proofs=${FORMAL_PROOFS:-"ownership/enum $list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8
+proofs=${FORMAL_PROOFS:-"$list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8 sched_enum
                         ownership/ue ownership/scan sc_leaf/prove sc_leaf/cover"}
 table=dv/formal/faults.tsv
 fault_depth=${FORMAL_FAULT_DEPTH:-10}
 
-# Time limits above FORMAL_TIMEOUT. The bounded run with the ue enumerator
-# itself unrolls the whole scheduler and ingress, and its last frames take
-# minutes each on a loaded machine.
-declare -A long_limit=([ownership/enum]=$((2 * limit)))
+# Time limits above FORMAL_TIMEOUT. The lemma tasks of the selection network
+# are the longest runs, about two minutes each on a loaded machine, and get
+# some room above the common limit.
+declare -A long_limit=()
+for i in $(seq 0 15); do long_limit[list_sort/l$i]=$((limit * 3 / 2)); done
 
 # Runs the command once per word of $2 with at most $jobs at a time
 run_parallel() {
