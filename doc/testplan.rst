@@ -584,14 +584,14 @@ tests in 81 s of CPU against 66 s without instrumentation (1.23 times).
 ================
 
 SymbiYosys proves the properties that simulation reaches least reliably:
-order, nothing lost or duplicated, exclusive ownership of a CCE store buffer
-and release within a cycle. The properties sit in checker modules in
-``dv/formal``, bound to the units with ``bind``, so the RTL is not changed.
-Each property exists twice. With BNG_FORMAL defined it is a clocked assertion
-of one expression, the only form SymbiYosys reads. Without it, it is a
-concurrent assertion, and the bind file (``dv/formal/bng_fv.f``) puts every
-checker into every Verilator build of tb_core, the unit benches and the
-top-level testbench. A checker follows one item that it chooses freely (a
+order, nothing lost or duplicated, the L smallest of 2L candidates, exclusive
+ownership of a CCE store buffer and release within a cycle. The properties sit
+in checker modules in ``dv/formal``, bound to the units with ``bind``, so the
+RTL is not changed. Each property exists twice. With BNG_FORMAL defined it is
+a clocked assertion of one expression, the only form SymbiYosys reads. Without
+it, it is a concurrent assertion, and the bind file (``dv/formal/bng_fv.f``)
+puts every checker into every Verilator build of tb_core, the unit benches and
+the top-level testbench. A checker follows one item that it chooses freely (a
 push, an occasion, a lane of a word). A proof explores every choice, and a
 simulation draws one at random.
 
@@ -603,38 +603,64 @@ a reset in mid-operation.
 6.1 Proofs in make formal
 -------------------------
 
-make formal runs the proofs below one after the other, each limited to
-FORMAL_TIMEOUT (240 s), and prints one line per proof with its result, engine
-and depth. A failed, timed-out, erroring or undecided proof fails the target.
-The times were measured by make formal, one proof at a time.
+make formal runs the proofs below, FORMAL_JOBS of them side by side (half the
+processors by default), each limited to FORMAL_TIMEOUT (240 s). The lemma
+tasks of list_sort have one and a half times that limit, because they are the
+longest runs and take about two minutes each on a loaded machine, and
+ratrec_combine has twice that limit for its fault runs. make formal prints one
+line per proof with its result, engine and whether it is bounded (with its
+depth) or unbounded, and a last line with the wall time. A failed, timed-out,
+erroring or undecided proof fails the target. An unbounded proof holds in
+every reachable state, by k-induction (smtbmc) or by an inductive invariant
+(abc pdr). A bounded proof holds for the given number of cycles from reset
+only.
 
-=================  =====================  ============================================  =====================  ======
-Proof              Unit and size          Properties                                    Engine and result      Time
-=================  =====================  ============================================  =====================  ======
-fifo/d4w3          bng_fifo, depth 4,     CountExact, EmptyExact, FullExact,            abc pdr, unbounded     3 s
-                   width 3                FollowedInside, FollowedLeavesInOrder
-fifo/d3w2          bng_fifo, depth 3,     as above, with pointers that wrap below a     abc pdr, unbounded     2 s
-                   width 2                power of two
-ratrec_combine     bng_ratrec_combine,    SaturatingSum, NeverMinus128                  smtbmc bitwuzla,       52 s
-                   full size                                                            k-induction, depth 2
-sched_endq/d4      bng_sched_endq,        HeadInOrder, LeaveInOrder, EmitIsHandshake,   smtbmc bitwuzla,       6 s
-                   depth 4, 3 writers     OfferedWhenWritten, LeaveIntact               k-induction, depth 4
-sched_endq/d8      bng_sched_endq,        as above                                      smtbmc bitwuzla,       10 s
-                   depth 8 as built,                                                    k-induction, depth 4
-                   3 writers
-ownership          bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       17 s
-                   bng_sched (ue, two     OfferKeepsOwned, ReadKeepsOwned,              k-induction, depth 3
-                   cores), enumerator     StartNotIntoFill, ReleasedNextCycle,
-                   free                   StoreNotWrittenWhileOwned, FillNeverOwned,
-                                          FirstBeatWaits
-sc_leaf/prove      bng_sc_leaf request    chained and unchained list requests           abc pdr, unbounded     31 s
-                   register               (fv_sc_leaf.sv)
-sc_leaf/cover      bng_sc_leaf            largest RATE1 and SPC leaves, chained         smtbmc yices, cover,   27 s
-                                          request taken, flip abandoned                 depth 24
-=================  =====================  ============================================  =====================  ======
+The table below gives the result of one make formal run with FORMAL_JOBS = 4,
+on a machine shared with other builds (load average 40 to 46).
 
-The whole run took 2 minutes 34 seconds of wall time on a loaded machine, of
-which 1 minute 48 seconds was processor time.
+==================  =====================  ============================================  =====================  =======
+Proof               Unit and size          Properties                                    Engine and result      Time
+==================  =====================  ============================================  =====================  =======
+fifo/d4w3           bng_fifo, depth 4,     CountExact, EmptyExact, FullExact,            abc pdr, unbounded     5 s
+                    width 3                FollowedInside, FollowedLeavesInOrder
+fifo/d3w2           bng_fifo, depth 3,     as above, with pointers that wrap below a     abc pdr, unbounded     3 s
+                    width 2                power of two
+ratrec_combine      bng_ratrec_combine,    SaturatingSum, NeverMinus128                  smtbmc bitwuzla,       52 s
+                    full size                                                            unbounded
+                                                                                         (k-induction, 2)
+sched_endq/d4       bng_sched_endq,        HeadInOrder, LeaveInOrder, EmitIsHandshake,   smtbmc bitwuzla,       6 s
+                    depth 4, 3 writers     OfferedWhenWritten, LeaveIntact               unbounded
+                                                                                         (k-induction, 4)
+sched_endq/d8       bng_sched_endq,        as above                                      smtbmc bitwuzla,       12 s
+                    depth 8 as built,                                                    unbounded
+                    3 writers                                                            (k-induction, 4)
+list_sort/li        bng_list_sort,         RankCounted and RanksDistinct of candidate    smtbmc bitwuzla,       68 s
+                    full size (L = 8,      i, one task for each i from 0 to 15           unbounded
+                    16-bit metrics)                                                      (k-induction, 3)
+list_sort/rk        bng_list_sort,         LatencyTwo and SurvivorRanked of survivor k,  smtbmc bitwuzla,       21 s
+                    full size              one task for each k from 0 to 7, rank         unbounded
+                                           lemmas assumed                                (k-induction, 3)
+sched_enum          bng_sched_enum, two    OfferWhileIssuing, OfferIntoFreeOutput,       smtbmc bitwuzla,       12 s
+                    cores, as built        ValidFromOffer, HeldUntilAccepted,            unbounded
+                                           JobOfRunningOccasion, HelperPipeIssuing       (k-induction, 3)
+ownership/ue        bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       24 s
+                    bng_sched (ue, two     OfferKeepsOwned, ReadKeepsOwned,              unbounded
+                    cores), enumerator     StartNotIntoFill, ReleasedNextCycle,          (k-induction, 3)
+                    free                   HeldKeepsOwned, HeldStaysEmpty,
+                                           StoreNotWrittenWhileOwned, FillNeverOwned,
+                                           FirstBeatWaits
+ownership/scan      as above, scan build,  as above                                      smtbmc bitwuzla,       20 s
+                    scan enumerator free                                                 unbounded
+                                                                                         (k-induction, 3)
+sc_leaf/prove       bng_sc_leaf request    chained and unchained list requests           abc pdr, unbounded     32 s
+                    register               (fv_sc_leaf.sv)
+sc_leaf/cover       bng_sc_leaf            largest RATE1 and SPC leaves, chained         smtbmc yices, cover,   22 s
+                                           request taken, flip abandoned                 depth 24
+==================  =====================  ============================================  =====================  =======
+
+The list_sort rows give the longest task of each group (the lemma tasks took
+36 s to 68 s, the survivor tasks 12 s to 21 s). The whole run took 4 minutes
+58 seconds of wall time.
 
 The properties state the following rules.
 
@@ -649,6 +675,16 @@ The properties state the following rules.
   and has not left, so a cancel record written early waits for the record of
   the occasion before it. The followed record leaves with the fields that
   were written.
+* bng_list_sort. Candidates are ordered by validity, then metric, then index
+  (Bingen-SCL Algorithm, section 9, and Bingen-SCL Core, the selection
+  network). Survivor k, two cycles after its set was accepted, is a copy of
+  source index, validity and metric of the one candidate that has exactly k
+  candidates ahead of it in that set (SurvivorRanked), and the output is valid
+  exactly two cycles after the input (LatencyTwo). Because the order is total,
+  every count below 2L belongs to exactly one candidate, so the survivors are
+  the L smallest in order. The rank lemmas state that in the second stage the
+  rank of every candidate equals the number of candidates ahead of it
+  (RankCounted) and that no two ranks are equal (RanksDistinct).
 * Ownership. A buffer becomes owned only in the cycle after an occasion
   starts on it, stays owned while its occasion issues, while a job for it is
   offered and while rate recovery reads it, and is free in the cycle after
@@ -658,18 +694,50 @@ The properties state the following rules.
   store is never written in an owned buffer. Together these give one release
   for every start: ownership can neither fall while an occasion issues nor
   rise again without a new start.
+* Enumerator offer contract. The ue enumerator offers a job only while its
+  occasion issues, is not flushed and has jobs left, and only into a free
+  output. Its output is valid exactly when a job was offered in the cycle
+  before or a valid job was not taken, a job that is not taken stays
+  unchanged, and an offered job carries the running occasion's number and
+  buffer. The ownership proofs assume this contract in place of the
+  enumerator.
+* Hold after SCAN_LIMIT (Bingen-SCL Interface, sections 5.4 and 6). The
+  checker keeps its own hold flag. The hold begins when an occasion on the
+  buffer ends with SCAN_LIMIT, unless DISCARDn is written in that cycle or a
+  GO without REUSE for the buffer is pending, and it ends when an occasion
+  starts on the buffer, at DISCARDn, or when a GO without REUSE for the buffer
+  is accepted. ABORT, a cancelled GO and a GO for the other buffer leave it in
+  place. A held buffer stays owned (HeldKeepsOwned) and its valid flag stays
+  clear (HeldStaysEmpty), and a buffer that is not held is released by the
+  rule above (ReleasedNextCycle). In the ue build the hold never begins.
 
-The sizes of bng_ratrec_combine come from bng_pkg and cannot be reduced, so it
-is proved at full size. bng_sched_endq is proved at depth 4 and at depth 8,
-the depth bng_sched builds. Occasion numbers and end-record fields keep their
-full width.
+The sizes of bng_ratrec_combine and bng_list_sort come from bng_pkg and cannot
+be reduced, so both are proved at full size. bng_sched_endq is proved at depth
+4 and at depth 8, the depth bng_sched builds. Occasion numbers and end-record
+fields keep their full width.
 
-The same checkers, compiled as concurrent assertions through the bind file,
-passed in test-top (48 runs of the ue build and 14 of the scan build),
-test-ratrec, test-sched-scan, test-core and tb_list_sort. No concurrent form
-has yet been shown to fail on a planted fault in simulation.
+6.2 Splitting the Selection Proof
+---------------------------------
 
-6.2 Assumptions
+One solver call over the whole selection did not finish in ten minutes,
+because the ranks are counts of comparisons and every survivor depends on all
+120 of them. The proof is therefore split by assume-guarantee into calls of
+one candidate or one survivor each. Task li asserts the rank lemmas of
+candidate i, with RanksDistinct covering the pairs (i, j) for j from i + 1 to
+i + 7 modulo 16 and, for i below 8, the pair (i, i + 8), so that the 120 pairs
+are shared out evenly. The lemmas are asserted on the second stage, where the
+rank is formed, against the checker's own count over its copy of the input.
+Task rk asserts SurvivorRanked for survivor k and LatencyTwo, and assumes
+every lemma. No lemma task assumes anything, so the argument is not circular,
+and the survivor tasks are sound only because all sixteen lemma tasks pass.
+The checker defines BNG_FV_LIST_SORT_LEMMA or BNG_FV_LIST_SORT_RANK to select
+the task, and a simulation asserts all of the lemmas and survivors.
+
+The whole-set forms SurvivorsCopied, SurvivorsDistinct, SurvivorsAscending and
+OthersFollow follow from SurvivorRanked for k = 0 to L - 1. They are too large
+for one solver call and are checked in simulation only.
+
+6.3 Assumptions
 ---------------
 
 Each proof assumes only what the neighbouring units guarantee by the
@@ -686,6 +754,7 @@ fifo            no push while full, no pop while empty
 ratrec_combine  stored LLRs in [-31, +31]
 sched_endq      each occasion's record written once, within Depth of the
                 head, and never on two ports in one cycle
+list_sort/rk    the rank lemmas of every candidate, proved by list_sort/li
 ownership       GO writes at least two cycles apart, never refused and
                 never with ABORT. Rate recovery reads a buffer only from
                 the cycle after it accepts a job for that buffer, and holds
@@ -695,72 +764,122 @@ ownership       GO writes at least two cycles apart, never refused and
                 offers a job only while its occasion issues and has jobs
                 left, into a free output, with that occasion's number and
                 buffer, and holds it until accepted.
+sched_enum      a start only while nothing issues or with a flush, and an
+                occasion that issues with jobs left keeps issuing until it
+                is flushed
 ==============  ===========================================================
 
-In the ownership proof the ue enumerator (bng_sched_enum) is replaced by a
-stub whose outputs are free within its offer contract, because the proof with
-the enumerator itself did not close by induction. The contract is checked on
-the real enumerator in every simulation (bng_fv_sched_enum) and is not proved.
-Store reads are tied off, because they play no part in ownership. The scan
-build, and with it the hold of a buffer after SCAN_LIMIT, is not proved.
+In ownership/ue and ownership/scan the enumerator (bng_sched_enum or
+bng_sched_scan) is replaced by a stub whose outputs are free within the offer
+contract above. The scan stub can raise SCAN_LIMIT in any cycle, so a hold is
+reached within a few cycles rather than after the 96th decode. sched_enum
+proves the contract on bng_sched_enum alone, under two rules of the
+scheduler, which it assumes and every simulation of the ue build asserts
+(StartWhenIdle: a start comes only while nothing issues or with a flush;
+IssueHeld: an occasion that issues with jobs left keeps issuing until it is
+flushed). These two rules are not proved. In the scheduler they rest on the
+end-record queue keeping its head while an occasion issues, and an ownership
+proof with the enumerator itself did not close by k-induction for that
+reason. abc pdr, run on that design before the hold properties were added,
+proved 15 of its 22 properties in eight minutes and left the rest open, and a
+bounded run reached 10 cycles in four minutes, too few for a fill and a first
+job. The contract is asserted on both enumerators in every simulation
+(bng_fv_sched_enum is bound to bng_sched_enum and bng_sched_scan), and its
+proof on bng_sched_scan is not run. Store reads are tied off, because they
+play no part in ownership.
 
-The bng_sched_endq proof uses four helper assertions (names starting with
-Helper) that tie the reference to the queue's storage, so that induction
-closes. They are proved and simulated like the other properties.
+Some proofs use helper assertions (names starting with Helper), which are
+proved and simulated like the other properties. The bng_sched_endq proof has
+four that tie the reference to the queue's storage. The ownership proofs have
+HelperHold, which ties the checker's hold flag to the scheduler's, and
+HelperStartConsumesValid, which states that a starting or running occasion's
+buffer has its valid flag clear. sched_enum has HelperPipeIssuing, which
+states that a picked job waits only while its occasion issues or is flushed.
 
-6.3 Faults
+6.4 Faults
 ----------
 
 make formal-faults applies each row of ``dv/formal/faults.tsv`` to a copy of
 ``rtl/`` under the build folder and runs its proof, which must fail with a
-counterexample. The base case of a k-induction proof is deepened to 10 cycles
-in the copy, so that the failure is a trace from reset. The table below gives
-the faults and the properties that failed in the last run.
+counterexample. It runs FORMAL_JOBS faults side by side. The base case of a
+k-induction proof is deepened to 10 cycles in the copy, so that the failure is
+a trace from reset. The table below gives the faults and the properties that
+failed in the last run.
 
-=======================  ==============  =====================================================
-Fault                    Proof           Failed properties
-=======================  ==============  =====================================================
-fifo_push_lost           fifo/d4w3       FollowedLeavesInOrder
-fifo_read_wrap           fifo/d3w2       engine failed, no trace written (see below)
-fifo_count_stuck         fifo/d4w3       CountExact, EmptyExact
-fifo_full_early          fifo/d4w3       FullExact
-fifo_empty_late          fifo/d4w3       EmptyExact
-combine_minus_128        ratrec_combine  NeverMinus128, SaturatingSum
-combine_mask_ignored     ratrec_combine  SaturatingSum
-endq_head_skips          sched_endq/d8   HeadInOrder, OfferedWhenWritten
-endq_offer_unwritten     sched_endq/d8   OfferedWhenWritten
-endq_field_swapped       sched_endq/d4   HelperEntry
-own_run_late             ownership       RunKeepsOwned
-own_read_dropped         ownership       ReadKeepsOwned
-own_start_into_fill      ownership       StartNotIntoFill
-own_release_late         ownership       ReleasedNextCycle
-own_ready_ignores_owner  ownership       FirstBeatWaits
-endq_out_swapped         sched_endq/d8   LeaveIntact
-endq_emit_unready        sched_endq/d8   EmitIsHandshake
-own_offer_dropped        ownership       ReadKeepsOwned
-own_taken_on_discard     ownership       TakenOnlyAtStart
-=======================  ==============  =====================================================
+=========================  ==============  =====================================================
+Fault                      Proof           Failed properties
+=========================  ==============  =====================================================
+fifo_push_lost             fifo/d4w3       FollowedLeavesInOrder
+fifo_read_wrap             fifo/d3w2       engine failed, no trace written (see below)
+fifo_count_stuck           fifo/d4w3       CountExact, EmptyExact
+fifo_full_early            fifo/d4w3       FullExact
+fifo_empty_late            fifo/d4w3       EmptyExact
+combine_minus_128          ratrec_combine  NeverMinus128, SaturatingSum
+combine_mask_ignored       ratrec_combine  SaturatingSum
+endq_head_skips            sched_endq/d8   HeadInOrder, OfferedWhenWritten
+endq_offer_unwritten       sched_endq/d8   OfferedWhenWritten
+endq_field_swapped         sched_endq/d4   HelperEntry
+own_run_late               ownership/ue    RunKeepsOwned
+own_read_dropped           ownership/ue    ReadKeepsOwned
+own_start_into_fill        ownership/ue    StartNotIntoFill
+own_release_late           ownership/ue    ReleasedNextCycle
+own_ready_ignores_owner    ownership/ue    FirstBeatWaits
+endq_out_swapped           sched_endq/d8   LeaveIntact
+endq_emit_unready          sched_endq/d8   EmitIsHandshake
+own_offer_dropped          ownership/ue    OfferKeepsOwned
+own_taken_on_discard       ownership/ue    TakenOnlyAtStart
+ls_tie_swapped             list_sort/l0    RankCounted
+ls_rank_flipped            list_sort/l5    RankCounted, RanksDistinct
+ls_invalid_ahead           list_sort/l9    RankCounted
+ls_metric_early            list_sort/r2    SurvivorRanked
+ls_valid_dropped           list_sort/r7    SurvivorRanked
+ls_out_early               list_sort/r0    LatencyTwo
+own_hold_not_begun         ownership/scan  HelperHold
+own_hold_kept_on_discard   ownership/scan  HelperHold
+own_hold_kept_on_fresh_go  ownership/scan  HelperHold
+enum_offer_into_busy       sched_enum      OfferWhileIssuing
+enum_job_buffer_stale      sched_enum      JobOfRunningOccasion
+enum_offer_in_flush        sched_enum      OfferWhileIssuing
+own_hold_not_owned         ownership/scan  HeldKeepsOwned
+=========================  ==============  =====================================================
 
 For fifo_read_wrap abc pdr reports a counterexample, which yosys-witness then
 fails to convert, so the run ends in an error after the engine's FAIL. The
 fault run counts this as caught. Each proof stops at its first failing step,
-so LeaveInOrder, OfferKeepsOwned, StoreNotWrittenWhileOwned, FillNeverOwned,
-HelperFull and HelperFollowed are not seen failing here, because another
-property of the same proof fails first. FollowedInside checks the checker's
-own count and cannot fail through the RTL. make formal-faults took 3 minutes
-25 seconds of wall time.
+so a property that would fail later is not listed when another property of
+the same proof fails first. LeaveInOrder, StoreNotWrittenWhileOwned,
+FillNeverOwned, HeldStaysEmpty, OfferIntoFreeOutput, ValidFromOffer,
+HeldUntilAccepted and the helpers other than HelperEntry and HelperHold are
+not seen failing here. FollowedInside checks the checker's own count and
+cannot fail through the RTL.
 
-6.4 Not Proved
+A fault in the rank logic of bng_list_sort must be caught by a lemma task,
+because the survivor tasks assume the lemmas, and on such a copy a survivor
+task alone may pass. The three faults in the scheduler's hold flag are
+reported by HelperHold, which compares that flag with the checker's, and
+own_hold_not_owned, which leaves the flag intact and drops it from the owned
+flag, by HeldKeepsOwned.
+
+make formal-faults took 4 minutes 22 seconds of wall time with FORMAL_JOBS =
+4, and combine_minus_128 timed out in it. That fault was then rerun alone with
+the longer limit that run.sh now gives ratrec_combine and was caught in 67 s.
+own_hold_not_owned was added afterwards and run alone.
+
+6.5 Not Proved
 --------------
 
-The selection network bng_list_sort has a checker (bng_fv_list_sort) with the
-rule that the survivors are the L smallest of 2L under the tie rule: in
-order, distinct, copied from their sources and ahead of every candidate left
-out. It runs in every simulation, but its proof is not in make formal. The
-first cycle with a valid output did not finish within ten minutes with
-bitwuzla, yices or abc bmc3, nor with metrics limited to 4 bits, because the
-ranks are counts of comparisons, which SAT solvers prove poorly. A bounded
-run can be started with make formal FORMAL_PROOFS=list_sort.
+The scheduler's rules StartWhenIdle and IssueHeld, on which the proof of the
+ue enumerator's contract rests, are checked in simulation only, and no proof
+joins the scheduler with either enumerator itself. The offer contract of the
+scan enumerator is checked in simulation only. The whole-set forms of the
+selection properties are checked in simulation only (section 6.2).
+
+The same checkers, compiled as concurrent assertions through the bind file,
+passed in test-list-sort (tb_list_sort and tb_list) and test-sched-scan after
+the changes of this section, and a Verilator lint of bng_top in both builds
+with the bind file gave no warning. test-top, test-ratrec and test-core were
+not rerun with them. No concurrent form has yet been shown to fail on a
+planted fault in simulation.
 
 7. Planned Cases
 ================
