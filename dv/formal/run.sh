@@ -32,8 +32,9 @@ fault_depth=${FORMAL_FAULT_DEPTH:-10}
 
 # Time limits above FORMAL_TIMEOUT. The lemma tasks of the selection network
 # are the longest runs, about two minutes each on a loaded machine, and get
-# some room above the common limit.
-declare -A long_limit=()
+# some room above the common limit. A fault run of ratrec_combine unrolls the
+# full-size unit for ten cycles and took over four minutes on a loaded machine.
+declare -A long_limit=([ratrec_combine]=$((limit * 2)))
 for i in $(seq 0 15); do long_limit[list_sort/l$i]=$((limit * 3 / 2)); done
 
 # Runs the command once per word of $2 with at most $jobs at a time
