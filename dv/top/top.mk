@@ -21,7 +21,7 @@ TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated
              neg_margin abort_at_start first_beat_start
 
 # The random occasion test of each build also runs on these fixed seeds
-TOP_RANDOM_SEEDS := 1 2 3
+TOP_RANDOM_SEEDS := 1 2 3 4 5 6 8 9 10 11
 TOP_RANDOM_TEST   = $(if $(filter scan,$(VARIANT)),scan_rnti,random)
 TOP_RUNS          = $(TOP_TESTS) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS))
 
@@ -71,14 +71,15 @@ TOP_PLUSARGS     := $(if $(TOP_STOP_ON_FAIL),+MAX_ERRORS=1)
 # Runs that take longest start first, so a parallel test-top does not wait
 # on one of them at its end. A run that stops at the first failure keeps the
 # list order, which puts the short tests first.
-TOP_LONG_RUNS ?= latency fill_stall $(TOP_RANDOM_TEST) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS)) \
-                 ring_both abandon_idle reuse_rr_fill new_both_busy scan_limit scan_noise
+TOP_LONG_RUNS ?= latency irq_clear counter_clear ctrl_race ring_race fill_stall $(TOP_RANDOM_TEST) \
+                 $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS)) ring_both abandon_idle reuse_rr_fill \
+                 new_both_busy scan_limit scan_noise
 
 TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timing --assert --timescale 1ps/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module bng_top_tb -GNumCores=$(TOP_CORES) -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
   +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
-  -CFLAGS -O1 -CFLAGS -I$(abspath model) \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS -I$(abspath model) \
   -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
 
 .PHONY: test-top test-top-build lint-top top-model
