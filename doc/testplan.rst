@@ -61,7 +61,10 @@ and counter tests in place of the ue occasion tests. Scan expectations come
 from the scan occasion model (``model/bng_occ_scan.c``), which enumerates the
 positions and calls the fixed-point decoder in its scan build. Each occasion
 also checks the model's position order against an enumeration written in the
-testbench from the rule of the interface document.
+testbench from the rule of the interface document. The scan firmware model
+fails a test when the oldest open occasion writes no end record within
+104,000 cycles, four times the 26,000 cycles that 96 decodes at N = 512 take
+at the rate of the occasion latency target.
 
 ==================  ===========================================================
 Test                Content
@@ -133,6 +136,28 @@ scan_new_occasion   GO on the other buffer in mid-scan, and a waiting GO
 scan_reset          reset after HALT and AXI_IDLE, and reset with the memory
                     in mid-scan, reset values, then an exact occasion
 scan_reset_first    APB read and stream beat in the first cycle after reset
+halt_pressure       CTRL.HALT written while records wait behind AWREADY held
+                    low, WREADY held low, both, or a burst stalled after one
+                    to three beats, two trials of each with random timing.
+                    Once HALTED shows, every burst is whole, at most four
+                    started or ended after the access phase, CNT_DETECTIONS
+                    equals the detection records in the ring, and neither it
+                    nor CNT_DECODES moves while halted with every channel
+                    ready. The block is then reset alone with a GO waiting
+                    and a cancelled end record queued, which it must forget,
+                    a fill and a CTRL read start in the first cycle after
+                    it, and an occasion runs against the model. It fails on
+                    the present RTL, whose DMA keeps taking results while
+                    HALT is set
+go_race             GO against the TLAST of its buffer's fill at offsets from
+                    -3 to 3 cycles, each occasion exact against the model
+                    with the fill's length, and CTRL.ABORT followed by a GO
+                    back to back and one cycle apart while an occasion runs
+                    and another GO waits. The running occasion must end with
+                    ABORTED and the waiting GO with CANCELLED, and the new
+                    GO waits for its fill and runs in full. Last, every live
+                    register is rewritten behind a GO that waits for its
+                    fill, which must search with the values from before
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
@@ -154,9 +179,10 @@ CTRL.DISCARDn against the end of a scan occasion with SCAN_LIMIT is tested in
 test-sched-scan, which places the discard in the cycle of the 96th offer and
 in the cycle of the end from the scheduler's own signals. A sweep in test-top
 would need a replayed occasion of 96 decodes per trial, which is too slow.
-The HALT sweep of ctrl_race counts AWVALID rises with AWREADY high, so the
-records that the DMA has taken before HALT and writes later under AWREADY
-back-pressure are not tested.
+The HALT sweep of ctrl_race counts AWVALID rises with AWREADY high.
+halt_pressure covers the records that the DMA has taken before HALT and
+writes later under back-pressure. No port shows a record being taken, so it
+judges them by the counters, which the DMA adds when it takes a result.
 
 3. Top-Level Tests
 ==================

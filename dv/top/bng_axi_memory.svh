@@ -21,6 +21,12 @@ class bng_axi_memory;
   int                b_delay_max = 8;
   bit [1:0]          inject[int];
 
+  // Channels held off by the test. A nonzero w_stall_beat sets w_hold once
+  // that many beats of a burst have been taken, so the burst stalls midway.
+  bit                aw_hold;
+  bit                w_hold;
+  int                w_stall_beat;
+
   // Ring bounds for the address check
   bit                check_ring;
   int unsigned       ring_base;
@@ -92,7 +98,7 @@ class bng_axi_memory;
   local task automatic aw_channel();
     forever begin
       @(negedge vif.clk_i);
-      vif.awready = rng.chance(aw_ready_percent);
+      vif.awready = rng.chance(aw_ready_percent) && !aw_hold;
       #(SettlePs);
       if (vif.rst_ni && vif.awvalid && vif.awready) begin
         int unsigned addr = vif.awaddr;
@@ -109,12 +115,16 @@ class bng_axi_memory;
     int beat = 0;
     forever begin
       @(negedge vif.clk_i);
-      vif.wready = rng.chance(w_ready_percent);
+      vif.wready = rng.chance(w_ready_percent) && !w_hold;
       #(SettlePs);
       if (!vif.rst_ni) beat = 0;
       else if (vif.wvalid && vif.wready) begin
         w_data.push_back(vif.wdata);
         beat++;
+        if (w_stall_beat > 0 && beat == w_stall_beat && !vif.wlast) begin
+          w_hold = 1'b1;
+          w_stall_beat = 0;
+        end
         if (vif.wlast) begin
           if (beat != 4) bng_log::error($sformatf("AXI burst of %0d beats", beat));
           w_bursts++;

@@ -18,12 +18,22 @@ class bng_scan_firmware;
   int                cores = 1;
 
   bit                serve;
+  bit                in_service;
   int                done_irqs;
   int                records;
   int                detections;
   int                decodes;
   int                early;
   int                skipped;
+
+  // Occasion watchdog. A scan occasion runs up to 96 decodes at N = 512,
+  // twice the 48 of the 13,000-cycle latency target, and the limit is four
+  // times that, as in the ue firmware. Rate recovery of 96 jobs at
+  // E = 2,048 (272 cycles each) stays inside the margin.
+  int                occasion_limit = 104000;
+  int                waited;
+  int                longest_wait;
+  bng_scan_expect    timed;
 
   function new(virtual bng_apb_if vif, bng_apb_host apb, bng_axi_memory memory);
     this.vif = vif;
@@ -103,12 +113,46 @@ class bng_scan_firmware;
     end
   endtask
 
+  // The oldest open occasion must write its end record within
+  // occasion_limit cycles of becoming the oldest. Cycles in reset or with
+  // interrupt service off are not counted. Returns once an occasion
+  // overruns, so the caller can end the test.
+  task automatic watch();
+    forever begin
+      @(negedge vif.clk_i);
+      if (expected.size() == 0) begin
+        timed = null;
+        waited = 0;
+      end else begin
+        if (timed != expected[0]) begin
+          timed = expected[0];
+          waited = 0;
+        end
+        if (serve && vif.rst_ni) waited++;
+        if (waited > longest_wait) longest_wait = waited;
+        if (waited > occasion_limit) begin
+          bng_log::error($sformatf("scan occasion %0d: no end record %0d cycles after it became the oldest open",
+                                   timed.occasion, occasion_limit));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // A service in progress finishes its register accesses first
+  task automatic stop_service();
+    serve = 1'b0;
+    while (in_service) @(negedge vif.clk_i);
+  endtask
+
   task automatic service();
     int unsigned pending;
+    in_service = 1'b1;
     apb.read(BNG_REG_IRQ_STATUS, pending);
     if ((pending & BNG_IRQ_W1C) != 0) apb.write(BNG_REG_IRQ_STATUS, pending & BNG_IRQ_W1C);
     if ((pending & BNG_IRQ_OCC_DONE) != 0) done_irqs++;
     if ((pending & (BNG_IRQ_OCC_DONE | BNG_IRQ_WATERMARK)) != 0) drain();
+    in_service = 1'b0;
   endtask
 
   task automatic drain();

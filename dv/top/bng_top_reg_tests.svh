@@ -63,13 +63,14 @@ class bng_top_reg_tests;
   static function bit has(string name);
     case (name)
       "reg_header", "reg_errors", "counters", "counter_clear": return 1'b1;
-      "irq_clear", "ring_race", "ctrl_race": return 1'b1;
+      "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
 
   task automatic run(string name);
-    // Occasions of the scan build are checked by the scan firmware
+    // Occasions of the scan build are checked by the scan firmware, whose
+    // watchdog ends the test when an occasion overruns
     if (scan_build) begin
       fw.serve = 1'b0;
       env.scan_scored = 1'b1;
@@ -77,8 +78,26 @@ class bng_top_reg_tests;
       fork
         sfw.run();
       join_none
+      fork
+        begin
+          fork
+            dispatch(name);
+            sfw.watch();
+          join_any
+          disable fork;
+        end
+      join
+      bng_log::note($sformatf("scan: longest occasion wait %0d cycles, limit %0d", sfw.longest_wait,
+                              sfw.occasion_limit));
+    end else begin
+      dispatch(name);
     end
 
+    if (sfw.expected.size() != 0)
+      bng_log::error($sformatf("%0d scan occasions still open at the end", sfw.expected.size()));
+  endtask
+
+  task automatic dispatch(string name);
     case (name)
       "reg_header":    t_header();
       "reg_errors":    t_errors();
@@ -87,11 +106,10 @@ class bng_top_reg_tests;
       "irq_clear":     t_irq_clear();
       "ring_race":     t_ring_race();
       "ctrl_race":     t_ctrl_race();
+      "halt_pressure": t_halt_pressure();
+      "go_race":       t_go_race();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
-
-    if (sfw.expected.size() != 0)
-      bng_log::error($sformatf("%0d scan occasions still open at the end", sfw.expected.size()));
   endtask
 
   // ==========================================================================
@@ -2149,6 +2167,524 @@ class bng_top_reg_tests;
     bng_log::note($sformatf("ring_race: RING_BASE from %0d to %0d cycles after the GO, %0d accepted, %0d refused",
                             first_burst - 8, last_response + 3, accepted, refused));
     env.memory.check_ring = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // HALT under back-pressure
+  // ==========================================================================
+
+  // Records wait behind a held AXI channel when HALT is written. Every
+  // record the DMA has taken by the access cycle must then be written whole,
+  // at most four, and no other record may be taken while HALT is set. No
+  // port shows a record being taken, but the counters do: CNT_DETECTIONS
+  // must equal the detection records in the ring once HALTED shows, and
+  // neither it nor CNT_DECODES may move while halted, although results
+  // wait in the cores. The block is then reset alone, and a fill and an
+  // APB read start in the first cycle after the reset, ahead of a new
+  // occasion. Each pattern holds the channels in its own way.
+  typedef enum int {
+    PRESSURE_AW,
+    PRESSURE_W,
+    PRESSURE_BOTH,
+    PRESSURE_MID_BURST
+  } pressure_e;
+
+  localparam int PressureRounds     = 2;
+  localparam int PressureDetections = 16;
+  localparam int PressureAfterReset = 6;
+  localparam int PressureTimeout    = 20000;
+  localparam int HaltedRecordsMax   = 4;
+
+  longint unsigned axi_aw[$];
+  longint unsigned axi_wlast[$];
+  int              pressure_written;
+
+  bng_occ_cfg      pressure_cfg;
+  bng_scan_cfg     pressure_scan_cfg;
+
+  task automatic t_halt_pressure();
+    string patterns[4] = '{"AWREADY low", "WREADY low", "AWREADY and WREADY low", "stall in mid-burst"};
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    fork
+      watch_axi();
+    join_none
+
+    for (int round = 0; round < PressureRounds; round++)
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        bng_log::note($sformatf("halt_pressure: trial %0d, %s", 4 * round + pattern, patterns[pattern]));
+        halt_trial(pressure_e'(pattern), 4 * round + pattern);
+      end
+    if (pressure_written == 0)
+      bng_log::error("halt_pressure: no record was written after a HALT access phase, so the case was missed");
+  endtask
+
+  // Handshakes in the cycle they complete
+  task automatic watch_axi();
+    forever begin
+      @(negedge env.avif.clk_i);
+      #(SettlePs + 1);
+      if (env.avif.rst_ni && env.avif.awvalid === 1'b1 && env.avif.awready === 1'b1)
+        axi_aw.push_back(env.pvif.cycle);
+      if (env.avif.rst_ni && env.avif.wvalid === 1'b1 && env.avif.wready === 1'b1 && env.avif.wlast === 1'b1)
+        axi_wlast.push_back(env.pvif.cycle);
+    end
+  endtask
+
+  function int count_after(longint unsigned cycles[$], longint unsigned after);
+    int count = 0;
+    foreach (cycles[k]) count += cycles[k] > after;
+    return count;
+  endfunction
+
+  // Codewords at count AL 2 candidates (ue) or positions (scan) side by
+  // side, each a detection of the model
+  function bng_image pressure_image(int count, int seed);
+    bng_image image = new(2 * (count + 1) * CCE_LLRS_RESET);
+    image.noise(rng, 20);
+    if (scan_build) begin
+      pressure_scan_cfg = new();
+      pressure_scan_cfg.n_cce = 2 * count;
+      pressure_scan_cfg.sizes = '{40, 60, 100, 140};
+      pressure_scan_cfg.al_mask = 'b00010;
+      pressure_scan_cfg.size_mask = 'b0001;
+      for (int i = 0; i < count; i++)
+        if (!image.place(2 * i * CCE_LLRS_RESET, 40, 2 * CCE_LLRS_RESET, rng.range(0, 'hFFFF), seed + i, 0.0,
+                         JobNoiseless))
+          $fatal(1, "halt_pressure: model refused a codeword");
+    end else begin
+      pressure_cfg = new();
+      pressure_cfg.n_cce = 2 * count + 2;
+      pressure_cfg.sizes = '{40, 60, 100, 140};
+      pressure_cfg.set_rnti(0, RntiUe);
+      for (int i = 0; i < count; i++) begin
+        pressure_cfg.set_cand(i, 2 * i, 1, 'b0001);
+        image.place_cand(pressure_cfg, i, 0, RntiUe, seed + i);
+      end
+    end
+    return image;
+  endfunction
+
+  // GO as firmware writes it. Returns the decodes the model predicts.
+  task automatic pressure_go(int buffer, bng_image image, int detections, output int decodes);
+    int predicted;
+    if (scan_build) begin
+      bng_scan_expect occ;
+      sfw.go(pressure_scan_cfg, buffer, image, image.llr.size(), 1'b0, occ);
+      predicted = occ.predicted_detections();
+      decodes = occ.predicted_decodes();
+    end else begin
+      bng_expect occ;
+      fw.go(pressure_cfg, buffer, image, image.llr.size(), 1'b0, occ);
+      predicted = occ.predicted_detections();
+      decodes = occ.predicted_decodes();
+    end
+    if (predicted != detections)
+      $fatal(1, "halt_pressure: the model predicts %0d detections, the test was built for %0d", predicted,
+             detections);
+  endtask
+
+  function int detections_read();
+    return scan_build ? sfw.detections : fw.detections;
+  endfunction
+
+  task automatic stop_service_build();
+    if (scan_build) sfw.stop_service();
+    else fw.stop_service();
+  endtask
+
+  // AWVALID (aw set) or WVALID high
+  task automatic wait_valid(bit aw, int timeout);
+    longint unsigned limit = env.pvif.cycle + longint'(timeout);
+    forever begin
+      @(negedge env.pvif.clk_i);
+      #(SettlePs + 1);
+      if ((aw ? env.avif.awvalid : env.avif.wvalid) === 1'b1) return;
+      if (env.pvif.cycle > limit)
+        $fatal(1, "halt_pressure: no %s after %0d cycles", aw ? "AWVALID" : "WVALID", timeout);
+    end
+  endtask
+
+  task automatic halt_trial(pressure_e pattern, int trial);
+    bng_axi_memory memory = env.memory;
+    bng_image image;
+    bng_image after;
+    bng_fill request;
+    longint unsigned access;
+    longint unsigned limit;
+    int buffer = trial % 2;
+    int unsigned status;
+    int unsigned wr;
+    int unsigned value;
+    int unsigned decodes_halt;
+    int unsigned decodes;
+    int unsigned detections;
+    int decodes_predicted;
+    int responses_start;
+    int aw_after;
+    int wlast_after;
+    int aw_halted;
+    int closed_before;
+
+    // Block idle, counters and scoreboard counts cleared
+    memory.aw_hold = 1'b0;
+    memory.w_hold = 1'b0;
+    memory.w_stall_beat = 0;
+    memory.aw_ready_percent = rng.range(40, 100);
+    memory.w_ready_percent = rng.range(40, 100);
+    memory.b_delay_max = rng.range(0, 12);
+    setup_ring_build(64, 0, 0);
+    for (int k = 0; k < 6; k++) apb.write(BNG_REG_CNT_DECODES + 4 * k, 0);
+    fw.detections = 0;
+    sfw.detections = 0;
+    responses_start = memory.responses;
+
+    image = pressure_image(PressureDetections, 3000 + 100 * trial);
+    env.fill_wait(buffer, image, request);
+
+    // Channels held from the GO on, or a burst stalled after a few records
+    case (pattern)
+      PRESSURE_AW:   memory.aw_hold = 1'b1;
+      PRESSURE_W:    memory.w_hold = 1'b1;
+      PRESSURE_BOTH: begin
+        memory.aw_hold = 1'b1;
+        memory.w_hold = 1'b1;
+      end
+      default: ;
+    endcase
+    pressure_go(buffer, image, PressureDetections, decodes_predicted);
+    closed_before = scan_build ? sfw.closed.size() : fw.closed.size();
+
+    // A GO that waits for a fill of buffer 0 and a cancelled one, which
+    // the reset must forget before the fill from its first cycle
+    if (scan_build) begin
+      bng_scan_expect occ;
+      repeat (2) sfw.go_only(pressure_scan_cfg, 0, image, image.llr.size(), 1'b0, occ);
+    end else begin
+      bng_expect occ;
+      repeat (2) fw.go_only(pressure_cfg, 0, image, image.llr.size(), 1'b0, occ);
+    end
+
+    case (pattern)
+      PRESSURE_AW, PRESSURE_BOTH: wait_valid(1'b1, PressureTimeout);
+      PRESSURE_W: wait_valid(1'b0, PressureTimeout);
+      default: begin
+        int passed = axi_wlast.size() + rng.range(0, 3);
+        limit = env.pvif.cycle + longint'(PressureTimeout);
+        while (axi_wlast.size() < passed && env.pvif.cycle < limit) env.cycles(1);
+        memory.w_stall_beat = rng.range(1, 3);
+        while (!memory.w_hold && env.pvif.cycle < limit) env.cycles(1);
+        if (!memory.w_hold) $fatal(1, "halt_pressure: no burst reached its stall beat");
+      end
+    endcase
+    env.cycles(rng.range(0, 500));
+
+    // HALT while records wait, then the channels let go
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_CTRL, BNG_CTRL_HALT, access);
+    env.cycles(20);
+    apb.read(BNG_REG_CNT_DECODES, decodes_halt);
+    env.cycles(rng.range(0, 800));
+    memory.aw_hold = 1'b0;
+    memory.w_hold = 1'b0;
+    memory.w_stall_beat = 0;
+
+    limit = env.pvif.cycle + longint'(PressureTimeout);
+    do fw.status(status); while ((status & BNG_STATUS_HALTED) == 0 && env.pvif.cycle < limit);
+    if ((status & BNG_STATUS_HALTED) == 0) $fatal(1, "halt_pressure: STATUS %08h, never HALTED", status);
+
+    // Records written after the access phase, each burst whole
+    aw_after = count_after(axi_aw, access);
+    wlast_after = count_after(axi_wlast, access);
+    pressure_written += aw_after;
+    bng_log::note($sformatf("halt_pressure: %0d bursts started and %0d finished after the HALT access phase, %0d decodes taken",
+                            aw_after, wlast_after, decodes_halt));
+    if (aw_after > HaltedRecordsMax || wlast_after > HaltedRecordsMax)
+      bng_log::error($sformatf("halt_pressure: %0d bursts started and %0d finished after the HALT access phase, at most %0d may",
+                               aw_after, wlast_after, HaltedRecordsMax));
+    if ((pattern == PRESSURE_AW || pattern == PRESSURE_BOTH) ? aw_after == 0 : wlast_after == 0)
+      bng_log::error("halt_pressure: the burst held at the HALT access phase never finished");
+    if (env.avif.awvalid !== 1'b0 || env.avif.wvalid !== 1'b0 || memory.bursts != memory.committed ||
+        memory.responses != memory.committed || memory.w_data.size() != 0)
+      bng_log::error($sformatf("halt_pressure: HALTED with AWVALID %0d, WVALID %0d, %0d bursts, %0d with data, %0d responses, %0d beats left",
+                               env.avif.awvalid, env.avif.wvalid, memory.bursts, memory.committed,
+                               memory.responses, memory.w_data.size()));
+
+    // Every record taken is in the ring, checked against the model
+    apb.read(BNG_REG_RING_WR, wr);
+    if ((wr & BNG_RING_PTR_MASK) != memory.responses - responses_start)
+      bng_log::error($sformatf("halt_pressure: RING_WR %05h after %0d write responses", wr,
+                               memory.responses - responses_start));
+    drain_build();
+    apb.read(BNG_REG_CNT_DETECTIONS, detections);
+    apb.read(BNG_REG_CNT_DECODES, decodes);
+    if (detections != detections_read())
+      bng_log::error($sformatf("halt_pressure: CNT_DETECTIONS %0d with %0d detection records in the ring",
+                               detections, detections_read()));
+    if (decodes != decodes_halt)
+      bng_log::error($sformatf("halt_pressure: CNT_DECODES %0d after the HALT, %0d at HALTED", decodes_halt,
+                               decodes));
+    if (decodes >= decodes_predicted || (scan_build ? sfw.closed.size() : fw.closed.size()) != closed_before)
+      $fatal(1, "halt_pressure: %0d of %0d decodes taken before HALTED, so no result waits", decodes,
+             decodes_predicted);
+
+    // Nothing more is taken with every channel ready
+    memory.aw_ready_percent = 100;
+    memory.w_ready_percent = 100;
+    aw_halted = axi_aw.size();
+    env.cycles(rng.range(1500, 3000));
+    if (axi_aw.size() != aw_halted)
+      bng_log::error($sformatf("halt_pressure: %0d bursts while halted", axi_aw.size() - aw_halted));
+    apb.expect_read(BNG_REG_RING_WR, wr);
+    apb.expect_read(BNG_REG_CNT_DECODES, decodes);
+    apb.expect_read(BNG_REG_CNT_DETECTIONS, detections);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_HALTED | BNG_STATUS_AXI_IDLE, BNG_STATUS_HALTED | BNG_STATUS_AXI_IDLE);
+
+    // Reset alone, then a fill and an APB read from its first cycle
+    after = pressure_image(PressureAfterReset, 5000 + 100 * trial);
+    stop_service_build();
+    env.reset(4, 1'b0);
+    sfw.forget();
+    if (env.rif.rst_n !== 1'b1) @(posedge env.rif.rst_n);
+    request = env.fill(0, after);
+    request.gap_percent = 0;
+    apb.read(BNG_REG_CTRL, value);
+    if (value != 0) bng_log::error($sformatf("halt_pressure: CTRL read from the first cycle after reset: %08h", value));
+    env.wait_reset_done();
+    env.wait_fill(request, PressureTimeout, "fill from the first cycle after reset");
+    apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS | BNG_STATUS_VALID0 | BNG_STATUS_FILL_DONE0);
+    apb.expect_read(BNG_REG_OCCASION, 0);
+    apb.expect_read(BNG_REG_RING_WR, 0);
+    apb.expect_read(BNG_REG_CNT_DECODES, 0);
+    apb.expect_read(BNG_REG_CNT_DETECTIONS, 0);
+    apb.expect_read(BNG_REG_FILL_LEN0, after.llr.size());
+
+    // New occasion with firmware serving the ring and random back-pressure
+    memory.aw_ready_percent = 60;
+    memory.w_ready_percent = 60;
+    memory.b_delay_max = 8;
+    if (scan_build) sfw.serve = 1'b1;
+    else fw.serve = 1'b1;
+    setup_ring_build(8, 4, BNG_IRQ_ALL);
+    pressure_go(0, after, PressureAfterReset, decodes_predicted);
+    if (scan_build) sfw.wait_closed(occasion_timeout, "occasion after reset");
+    else fw.wait_closed(occasion_timeout, "occasion after reset");
+    env.cycles(50);
+    apb.expect_read(BNG_REG_CNT_DETECTIONS, PressureAfterReset);
+    apb.expect_read(BNG_REG_CNT_DECODES, decodes_predicted);
+    stop_service_build();
+  endtask
+
+  // ==========================================================================
+  // GO against a TLAST and against an ABORT
+  // ==========================================================================
+
+  // A GO meets the TLAST of its buffer's fill at offsets from -3 to 3
+  // cycles. Whichever comes first, the fill completes and the occasion
+  // searches it, so each occasion must match the model exactly with the
+  // fill's length. Then CTRL.ABORT and a GO are written back to back, and
+  // one cycle apart, while an occasion runs and another GO waits. The ABORT
+  // stops the running occasion and cancels the waiting GO, and the new GO
+  // waits for its fill and runs in full.
+  localparam int MeetCceLlrs = 40;
+  localparam int MeetBeats   = 5;
+
+  bng_occ_cfg  meet_cfg;
+  bng_scan_cfg meet_scan_cfg;
+
+  task automatic t_go_race();
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+    go_tlast();
+    abort_go();
+    pending_live();
+  endtask
+
+  // One AL 1 candidate (ue) or position (scan) at CCE 0 holds a codeword
+  // inside the fill of five beats, and one at CCE 1 lies past it
+  function bng_image meet_image(int seed);
+    bng_image image = new(MeetBeats * 8);
+    image.noise(rng, 20);
+    if (!image.place(0, 12, MeetCceLlrs, RntiUe, seed, 0.0, JobNoiseless))
+      $fatal(1, "go_race: model refused a codeword");
+    if (scan_build) begin
+      meet_scan_cfg = new();
+      meet_scan_cfg.cce_llrs = MeetCceLlrs;
+      meet_scan_cfg.n_cce = 2;
+      meet_scan_cfg.sizes = '{12, 40, 100, 140};
+      meet_scan_cfg.al_mask = 'b00001;
+      meet_scan_cfg.size_mask = 'b0001;
+    end else begin
+      meet_cfg = new();
+      meet_cfg.cce_llrs = MeetCceLlrs;
+      meet_cfg.n_cce = 2;
+      meet_cfg.sizes = '{12, 40, 100, 140};
+      meet_cfg.set_rnti(0, RntiUe);
+      meet_cfg.set_cand(0, 0, 0, 'b0001);
+      meet_cfg.set_cand(1, 1, 0, 'b0001);
+    end
+    return image;
+  endfunction
+
+  task automatic meet_config();
+    if (scan_build) meet_scan_cfg.write_to(apb);
+    else meet_cfg.write_to(apb);
+  endtask
+
+  // The expectation of a GO, then the write with its access phase in cycle
+  // access. Returns the detections the model predicts.
+  task automatic meet_go(int buffer, bit reuse, bng_image image, int fill_len, longint unsigned access,
+                         bit exact, output int detections, input bit at_once = 1'b0);
+    int unsigned unused;
+    bit error;
+    if (scan_build) begin
+      bng_scan_expect occ = new(sfw.occasion + 1, buffer, meet_scan_cfg, image, fill_len,
+                                reuse ? BNG_END_REUSED : 0);
+      occ.predict();
+      occ.exact = exact;
+      sfw.expected.push_back(occ);
+      sfw.occasion = (sfw.occasion + 1) % 65536;
+      detections = occ.predicted_detections();
+    end else begin
+      bng_expect occ = new(fw.occasion + 1, buffer, meet_cfg, image, fill_len, reuse ? BNG_END_REUSED : 0);
+      occ.predict();
+      occ.exact = exact;
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+      detections = occ.predicted_detections();
+    end
+    timed_access(1'b1, BNG_REG_GO, (buffer & BNG_GO_BUFFER_MASK) | (reuse ? BNG_GO_REUSE : 0), access, unused,
+                 error, at_once);
+    if (error) bng_log::error($sformatf("go_race: GO in cycle %0d refused", access));
+  endtask
+
+  // Beats of image into buffer, all but the last back to back. The last
+  // beat, with TLAST and TKEEP for the image's length, is offered from
+  // cycle offer on.
+  task automatic meet_fill(int buffer, bng_image image, longint unsigned offer, output longint unsigned taken);
+    virtual bng_stream_if svif = env.svif;
+    int beats = (image.llr.size() + 7) / 8;
+    longint unsigned limit = env.pvif.cycle + 20000;
+    if (!env.source.idle()) $fatal(1, "go_race: fill while the stream source is busy");
+    for (int b = 0; b < beats; b++) begin
+      @(negedge svif.clk_i);
+      if (b == beats - 1) begin
+        svif.tvalid = 1'b0;
+        while (env.pvif.cycle < offer) @(negedge svif.clk_i);
+      end
+      svif.tvalid = 1'b1;
+      svif.tuser = {buffer[0], b == 0};
+      svif.tlast = b == beats - 1;
+      svif.tkeep = 8'hFF;
+      for (int j = 0; j < 8; j++) begin
+        int i = 8 * b + j;
+        svif.tdata[8*j+:8] = i < image.llr.size() ? image.llr[i] : 8'(rng.next32());
+        if (b == beats - 1 && i >= image.llr.size()) svif.tkeep[j] = 1'b0;
+      end
+      forever begin
+        #(SettlePs);
+        if (svif.tready === 1'b1) break;
+        if (env.pvif.cycle > limit) $fatal(1, "go_race: fill into buffer %0d stalled at beat %0d", buffer, b);
+        @(negedge svif.clk_i);
+      end
+    end
+    taken = env.pvif.cycle;
+    @(negedge svif.clk_i);
+    svif.tvalid = 1'b0;
+  endtask
+
+  task automatic meet_wait(string what);
+    longint unsigned limit = env.pvif.cycle + 20000;
+    while ((scan_build ? sfw.expected.size() : fw.expected.size()) > 0) begin
+      if (env.pvif.cycle > limit) begin
+        bng_log::error($sformatf("go_race: %s did not close", what));
+        return;
+      end
+      env.cycles(50);
+      drain_build();
+    end
+  endtask
+
+  task automatic go_tlast();
+    for (int offset = -3; offset <= 3; offset++) begin
+      bng_image image = meet_image(4000 + offset);
+      longint unsigned access;
+      longint unsigned taken;
+      int detections;
+      int buffer = offset & 1;
+      meet_config();
+      access = env.pvif.cycle + 40;
+      fork
+        meet_go(buffer, 1'b0, image, image.llr.size(), access, 1'b1, detections);
+        meet_fill(buffer, image, access + longint'(offset), taken);
+      join
+      if (int'(taken - access) != offset)
+        bng_log::error($sformatf("go_race: TLAST wanted %0d cycles after the GO access phase, taken after %0d",
+                                 offset, int'(taken - access)));
+      if (detections != 1) $fatal(1, "go_race: the model predicts %0d detections, the test was built for 1", detections);
+      meet_wait($sformatf("GO with TLAST %0d cycles after it", offset));
+      apb.expect_read(buffer == 0 ? BNG_REG_FILL_LEN0 : BNG_REG_FILL_LEN1, image.llr.size());
+      apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_PENDING | BNG_STATUS_BUSY | BNG_STATUS_VALID0 | BNG_STATUS_VALID1);
+    end
+    bng_log::note("go_race: GO against TLAST at offsets -3 to 3 done");
+  endtask
+
+  // Sixteen AL 2 jobs run on buffer 0, and a GO for buffer 1 waits
+  task automatic abort_go();
+    for (int gap = 0; gap < 2; gap++) begin
+      bng_image image = pressure_image(PressureDetections, 4100 + 100 * gap);
+      bng_image next = meet_image(4200 + gap);
+      bng_fill request;
+      longint unsigned access;
+      longint unsigned unused;
+      int unsigned counts;
+      int decodes_predicted;
+      int detections;
+
+      env.fill_wait(0, image, request);
+      pressure_go(0, image, PressureDetections, decodes_predicted);
+      if (scan_build) sfw.expected[$].exact = 1'b0;
+      else fw.expected[$].exact = 1'b0;
+      meet_config();
+      meet_go(1, 1'b0, next, next.llr.size(), env.pvif.cycle + 2, 1'b1, detections);
+      if (scan_build) sfw.expected[$].cancel();
+      else fw.expected[$].cancel();
+      env.cycles(300);
+
+      access = env.pvif.cycle + 2;
+      timed_write(BNG_REG_CTRL, BNG_CTRL_ABORT, access);
+      meet_go(1, 1'b0, next, next.llr.size(), access + 2 + longint'(gap), 1'b1, detections, 1'b1);
+      env.cycles(50);
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_PENDING, BNG_STATUS_PENDING);
+      meet_fill(1, next, env.pvif.cycle + 5, unused);
+      meet_wait($sformatf("ABORT and GO %0d cycles apart", gap));
+
+      counts = scan_build ? sfw.closed[sfw.closed.size()-3].end_seen[BNG_END_W_COUNTS] :
+          fw.closed[fw.closed.size()-3].end_seen[BNG_END_W_COUNTS];
+      if (((counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT & BNG_END_ABORTED) == 0)
+        bng_log::error($sformatf("go_race: the running occasion ended without ABORTED, counts %08h", counts));
+    end
+    bng_log::note("go_race: ABORT and GO back to back and one cycle apart done");
+  endtask
+
+  // A GO waits for its fill while firmware rewrites every live register
+  // with another set. The occasion must search with the values from before
+  // the writes.
+  task automatic pending_live();
+    bng_image next = meet_image(4300);
+    longint unsigned unused;
+    int detections;
+    meet_config();
+    meet_go(0, 1'b0, next, next.llr.size(), env.pvif.cycle + 2, 1'b1, detections);
+    void'(pressure_image(4, 4301));
+    if (scan_build) pressure_scan_cfg.write_to(apb);
+    else pressure_cfg.write_to(apb);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_PENDING, BNG_STATUS_PENDING);
+    meet_fill(0, next, env.pvif.cycle + 5, unused);
+    meet_wait("GO with the live registers rewritten");
+    bng_log::note("go_race: live registers rewritten behind a pending GO done");
   endtask
 
 endclass

@@ -20,6 +20,7 @@ class bng_top_scan_tests;
     sfw = env.sfw;
     rng = new(seed ^ 64'h7363_616E);
     occasion_timeout = plusarg_int("OCC_TIMEOUT", 400000);
+    sfw.occasion_limit = plusarg_int("SCAN_OCC_LIMIT", sfw.occasion_limit);
   endfunction
 
   static function bit has(string name);
@@ -44,21 +45,33 @@ class bng_top_scan_tests;
       sfw.run();
     join_none
 
-    case (name)
-      "scan_rnti":         t_rnti();
-      "scan_threshold":    t_threshold();
-      "scan_limit":        t_limit();
-      "scan_noise":        t_noise();
-      "scan_new_occasion": t_new_occasion();
-      "scan_reset":        t_reset();
-      "scan_reset_first":  t_reset_first();
-      default:             $fatal(1, "unknown scan test %s", name);
-    endcase
+    // The watchdog ends the test when an occasion overruns
+    fork
+      begin
+        fork
+          begin
+            case (name)
+              "scan_rnti":         t_rnti();
+              "scan_threshold":    t_threshold();
+              "scan_limit":        t_limit();
+              "scan_noise":        t_noise();
+              "scan_new_occasion": t_new_occasion();
+              "scan_reset":        t_reset();
+              "scan_reset_first":  t_reset_first();
+              default:             $fatal(1, "unknown scan test %s", name);
+            endcase
+          end
+          sfw.watch();
+        join_any
+        disable fork;
+      end
+    join
 
     if (sfw.expected.size() != 0)
       bng_log::error($sformatf("%0d scan occasions still open at the end", sfw.expected.size()));
-    bng_log::note($sformatf("scan: %0d occasions closed, %0d records, %0d detections", sfw.closed.size(),
-                            sfw.records, sfw.detections));
+    bng_log::note($sformatf("scan: %0d occasions closed, %0d records, %0d detections, longest occasion wait %0d cycles, limit %0d",
+                            sfw.closed.size(), sfw.records, sfw.detections, sfw.longest_wait,
+                            sfw.occasion_limit));
   endtask
 
   // ==========================================================================
