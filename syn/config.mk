@@ -61,6 +61,16 @@ endif
 
 export CORE_UTILIZATION       = 40
 export CORE_ASPECT_RATIO      = 1
+
+# Units with more ports than a die at 40 percent has room for
+# These get a die with no more than about ten pins per micron of perimeter.
+# At 19 pins per micron the router still had seven violations in bng_sc_ctrl
+# after eight iterations.
+BNG_PIN_UTILIZATION = bng_sc_ctrl:10 bng_sc_lane_fg:5 bng_sc_order:20
+
+ifneq ($(filter $(BNG_UNIT):%,$(BNG_PIN_UTILIZATION)),)
+export CORE_UTILIZATION = $(patsubst $(BNG_UNIT):%,%,$(filter $(BNG_UNIT):%,$(BNG_PIN_UTILIZATION)))
+endif
 export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Pins on two layer pairs at every track
