@@ -80,7 +80,7 @@ TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timin
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module bng_top_tb -GNumCores=$(TOP_CORES) -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
   +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS -I$(abspath model) \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS -I$(abspath model) \
   -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
 
 .PHONY: test-top test-top-build lint-top top-model
