@@ -2174,14 +2174,18 @@ class bng_top_reg_tests;
   // ==========================================================================
 
   // Records wait behind a held AXI channel when HALT is written. Every
-  // record the DMA has taken by the access cycle must then be written whole,
-  // at most four, and no other record may be taken while HALT is set. No
-  // port shows a record being taken, but the counters do: CNT_DETECTIONS
-  // must equal the detection records in the ring once HALTED shows, and
-  // neither it nor CNT_DECODES may move while halted, although results
-  // wait in the cores. The block is then reset alone, and a fill and an
-  // APB read start in the first cycle after the reset, ahead of a new
-  // occasion. Each pattern holds the channels in its own way.
+  // burst the DMA has started by the access cycle must then be written
+  // whole, at most four, and no other burst may start while HALT is set.
+  // Results are still taken into the queue of four records and counted, so
+  // CNT_DETECTIONS may run ahead of the detection records in the ring by at
+  // most four, and by exactly the queue's fill once every channel has been
+  // ready for a while. Trials of the second round then clear HALT: the
+  // queued records and the rest of the occasion must be written in order
+  // and match the model, and CNT_DETECTIONS must equal the detection
+  // records in the ring. HALT is set again before the block is reset
+  // alone, which loses whatever is queued. A fill and an APB read start in
+  // the first cycle after the reset, ahead of a new occasion. Each pattern
+  // holds the channels in its own way.
   typedef enum int {
     PRESSURE_AW,
     PRESSURE_W,
@@ -2288,6 +2292,17 @@ class bng_top_reg_tests;
     return scan_build ? sfw.detections : fw.detections;
   endfunction
 
+  function int closed_read();
+    return scan_build ? sfw.closed.size() : fw.closed.size();
+  endfunction
+
+  task automatic wait_halted(string what);
+    int unsigned status;
+    longint unsigned limit = env.pvif.cycle + longint'(PressureTimeout);
+    do fw.status(status); while ((status & BNG_STATUS_HALTED) == 0 && env.pvif.cycle < limit);
+    if ((status & BNG_STATUS_HALTED) == 0) $fatal(1, "halt_pressure: STATUS %08h, never HALTED %s", status, what);
+  endtask
+
   task automatic stop_service_build();
     if (scan_build) sfw.stop_service();
     else fw.stop_service();
@@ -2313,7 +2328,6 @@ class bng_top_reg_tests;
     longint unsigned access;
     longint unsigned limit;
     int buffer = trial % 2;
-    int unsigned status;
     int unsigned wr;
     int unsigned value;
     int unsigned decodes_halt;
@@ -2325,6 +2339,9 @@ class bng_top_reg_tests;
     int wlast_after;
     int aw_halted;
     int closed_before;
+    int ring_detections;
+    int queued;
+    bit clear = trial >= 4;
 
     // Block idle, counters and scoreboard counts cleared
     memory.aw_hold = 1'b0;
@@ -2360,9 +2377,11 @@ class bng_top_reg_tests;
     if (scan_build) begin
       bng_scan_expect occ;
       repeat (2) sfw.go_only(pressure_scan_cfg, 0, image, image.llr.size(), 1'b0, occ);
+      sfw.expected[sfw.expected.size()-2].cancel();
     end else begin
       bng_expect occ;
       repeat (2) fw.go_only(pressure_cfg, 0, image, image.llr.size(), 1'b0, occ);
+      fw.expected[fw.expected.size()-2].cancel();
     end
 
     case (pattern)
@@ -2389,15 +2408,13 @@ class bng_top_reg_tests;
     memory.w_hold = 1'b0;
     memory.w_stall_beat = 0;
 
-    limit = env.pvif.cycle + longint'(PressureTimeout);
-    do fw.status(status); while ((status & BNG_STATUS_HALTED) == 0 && env.pvif.cycle < limit);
-    if ((status & BNG_STATUS_HALTED) == 0) $fatal(1, "halt_pressure: STATUS %08h, never HALTED", status);
+    wait_halted("after the HALT write");
 
-    // Records written after the access phase, each burst whole
+    // Bursts started after the access phase, each whole
     aw_after = count_after(axi_aw, access);
     wlast_after = count_after(axi_wlast, access);
     pressure_written += aw_after;
-    bng_log::note($sformatf("halt_pressure: %0d bursts started and %0d finished after the HALT access phase, %0d decodes taken",
+    bng_log::note($sformatf("halt_pressure: %0d bursts started and %0d finished after the HALT access phase, %0d decodes counted",
                             aw_after, wlast_after, decodes_halt));
     if (aw_after > HaltedRecordsMax || wlast_after > HaltedRecordsMax)
       bng_log::error($sformatf("halt_pressure: %0d bursts started and %0d finished after the HALT access phase, at most %0d may",
@@ -2410,25 +2427,28 @@ class bng_top_reg_tests;
                                env.avif.awvalid, env.avif.wvalid, memory.bursts, memory.committed,
                                memory.responses, memory.w_data.size()));
 
-    // Every record taken is in the ring, checked against the model
+    // Every record written is in the ring, checked against the model
     apb.read(BNG_REG_RING_WR, wr);
     if ((wr & BNG_RING_PTR_MASK) != memory.responses - responses_start)
       bng_log::error($sformatf("halt_pressure: RING_WR %05h after %0d write responses", wr,
                                memory.responses - responses_start));
     drain_build();
+    ring_detections = detections_read();
+    if (ring_detections >= PressureDetections || closed_read() != closed_before)
+      $fatal(1, "halt_pressure: %0d of %0d detection records written before HALTED, so no record waits",
+             ring_detections, PressureDetections);
+
+    // Taken records wait in the queue of four, counted
     apb.read(BNG_REG_CNT_DETECTIONS, detections);
     apb.read(BNG_REG_CNT_DECODES, decodes);
-    if (detections != detections_read())
-      bng_log::error($sformatf("halt_pressure: CNT_DETECTIONS %0d with %0d detection records in the ring",
-                               detections, detections_read()));
-    if (decodes != decodes_halt)
-      bng_log::error($sformatf("halt_pressure: CNT_DECODES %0d after the HALT, %0d at HALTED", decodes_halt,
-                               decodes));
-    if (decodes >= decodes_predicted || (scan_build ? sfw.closed.size() : fw.closed.size()) != closed_before)
-      $fatal(1, "halt_pressure: %0d of %0d decodes taken before HALTED, so no result waits", decodes,
-             decodes_predicted);
+    if (detections < ring_detections || detections > ring_detections + HaltedRecordsMax)
+      bng_log::error($sformatf("halt_pressure: CNT_DETECTIONS %0d at HALTED with %0d detection records in the ring, the queue holds %0d",
+                               detections, ring_detections, HaltedRecordsMax));
+    if (decodes < decodes_halt || decodes < detections)
+      bng_log::error($sformatf("halt_pressure: CNT_DECODES %0d after the HALT, %0d at HALTED with CNT_DETECTIONS %0d",
+                               decodes_halt, decodes, detections));
 
-    // Nothing more is taken with every channel ready
+    // No burst with every channel ready, and the queue filled
     memory.aw_ready_percent = 100;
     memory.w_ready_percent = 100;
     aw_halted = axi_aw.size();
@@ -2436,9 +2456,53 @@ class bng_top_reg_tests;
     if (axi_aw.size() != aw_halted)
       bng_log::error($sformatf("halt_pressure: %0d bursts while halted", axi_aw.size() - aw_halted));
     apb.expect_read(BNG_REG_RING_WR, wr);
-    apb.expect_read(BNG_REG_CNT_DECODES, decodes);
-    apb.expect_read(BNG_REG_CNT_DETECTIONS, detections);
+    apb.read(BNG_REG_CNT_DETECTIONS, detections);
+    apb.read(BNG_REG_CNT_DECODES, decodes);
+    queued = PressureDetections - ring_detections;
+    if (queued > HaltedRecordsMax) queued = HaltedRecordsMax;
+    bng_log::note($sformatf("halt_pressure: %0d detection records in the ring, CNT_DETECTIONS %0d and CNT_DECODES %0d while halted",
+                            ring_detections, detections, decodes));
+    if (detections != ring_detections + queued)
+      bng_log::error($sformatf("halt_pressure: CNT_DETECTIONS %0d while halted with %0d detection records in the ring, expected %0d queued",
+                               detections, ring_detections, queued));
+    if (decodes < detections || decodes - detections > decodes_predicted - PressureDetections)
+      bng_log::error($sformatf("halt_pressure: CNT_DECODES %0d while halted with CNT_DETECTIONS %0d, %0d of %0d decodes find nothing",
+                               decodes, detections, decodes_predicted - PressureDetections, decodes_predicted));
     apb.expect_read(BNG_REG_STATUS, BNG_STATUS_HALTED | BNG_STATUS_AXI_IDLE, BNG_STATUS_HALTED | BNG_STATUS_AXI_IDLE);
+
+    // HALT cleared: the queued records first, then the rest of the
+    // occasion and the cancelled GO's end record
+    if (clear) begin
+      aw_halted = axi_aw.size();
+      apb.write(BNG_REG_CTRL, 0);
+      limit = env.pvif.cycle + longint'(PressureTimeout);
+      while (closed_read() < closed_before + 2 && env.pvif.cycle < limit) begin
+        env.cycles(50);
+        drain_build();
+      end
+      if (closed_read() != closed_before + 2)
+        bng_log::error($sformatf("halt_pressure: %0d of 2 occasions closed %0d cycles after HALT was cleared",
+                                 closed_read() - closed_before, PressureTimeout));
+      if (axi_aw.size() - aw_halted < queued)
+        bng_log::error($sformatf("halt_pressure: %0d bursts after HALT was cleared with %0d records queued",
+                                 axi_aw.size() - aw_halted, queued));
+      apb.read(BNG_REG_RING_WR, wr);
+      if ((wr & BNG_RING_PTR_MASK) != memory.responses - responses_start)
+        bng_log::error($sformatf("halt_pressure: RING_WR %05h after %0d write responses", wr,
+                                 memory.responses - responses_start));
+      apb.expect_read(BNG_REG_CNT_DETECTIONS, detections_read());
+      apb.expect_read(BNG_REG_CNT_DECODES, decodes_predicted);
+      if (detections_read() != PressureDetections)
+        bng_log::error($sformatf("halt_pressure: %0d detection records after HALT was cleared, the model predicts %0d",
+                                 detections_read(), PressureDetections));
+
+      access = env.pvif.cycle + 2;
+      timed_write(BNG_REG_CTRL, BNG_CTRL_HALT, access);
+      wait_halted("after HALT was set again");
+      if (count_after(axi_aw, access) != 0)
+        bng_log::error($sformatf("halt_pressure: %0d bursts after HALT was set again with nothing queued",
+                                 count_after(axi_aw, access)));
+    end
 
     // Reset alone, then a fill and an APB read from its first cycle
     after = pressure_image(PressureAfterReset, 5000 + 100 * trial);
@@ -2485,7 +2549,8 @@ class bng_top_reg_tests;
   // fill's length. Then CTRL.ABORT and a GO are written back to back, and
   // one cycle apart, while an occasion runs and another GO waits. The ABORT
   // stops the running occasion and cancels the waiting GO, and the new GO
-  // waits for its fill and runs in full.
+  // waits for its fill and runs in full. Last, reads and GOs follow GO and
+  // CTRL writes at the smallest APB spacing.
   localparam int MeetCceLlrs = 40;
   localparam int MeetBeats   = 5;
 
@@ -2500,6 +2565,8 @@ class bng_top_reg_tests;
     go_tlast();
     abort_go();
     pending_live();
+    read_after_write();
+    go_full_spacing();
   endtask
 
   // One AL 1 candidate (ue) or position (scan) at CCE 0 holds a codeword
@@ -2539,6 +2606,15 @@ class bng_top_reg_tests;
                          bit exact, output int detections, input bit at_once = 1'b0);
     int unsigned unused;
     bit error;
+    meet_expect(buffer, reuse, image, fill_len, exact, detections);
+    timed_access(1'b1, BNG_REG_GO, (buffer & BNG_GO_BUFFER_MASK) | (reuse ? BNG_GO_REUSE : 0), access, unused,
+                 error, at_once);
+    if (error) bng_log::error($sformatf("go_race: GO in cycle %0d refused", access));
+  endtask
+
+  // The expectation of a GO with the meeting configuration
+  function void meet_expect(int buffer, bit reuse, bng_image image, int fill_len, bit exact,
+                            output int detections);
     if (scan_build) begin
       bng_scan_expect occ = new(sfw.occasion + 1, buffer, meet_scan_cfg, image, fill_len,
                                 reuse ? BNG_END_REUSED : 0);
@@ -2555,10 +2631,16 @@ class bng_top_reg_tests;
       fw.occasion = (fw.occasion + 1) % 65536;
       detections = occ.predicted_detections();
     end
-    timed_access(1'b1, BNG_REG_GO, (buffer & BNG_GO_BUFFER_MASK) | (reuse ? BNG_GO_REUSE : 0), access, unused,
-                 error, at_once);
-    if (error) bng_log::error($sformatf("go_race: GO in cycle %0d refused", access));
-  endtask
+  endfunction
+
+  function void cancel_newest();
+    if (scan_build) sfw.expected[$].cancel();
+    else fw.expected[$].cancel();
+  endfunction
+
+  function int occasion_read();
+    return scan_build ? sfw.occasion : fw.occasion;
+  endfunction
 
   // Beats of image into buffer, all but the last back to back. The last
   // beat, with TLAST and TKEEP for the image's length, is offered from
@@ -2661,13 +2743,18 @@ class bng_top_reg_tests;
       meet_fill(1, next, env.pvif.cycle + 5, unused);
       meet_wait($sformatf("ABORT and GO %0d cycles apart", gap));
 
-      counts = scan_build ? sfw.closed[sfw.closed.size()-3].end_seen[BNG_END_W_COUNTS] :
-          fw.closed[fw.closed.size()-3].end_seen[BNG_END_W_COUNTS];
-      if (((counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT & BNG_END_ABORTED) == 0)
-        bng_log::error($sformatf("go_race: the running occasion ended without ABORTED, counts %08h", counts));
+      check_aborted(3);
     end
     bng_log::note("go_race: ABORT and GO back to back and one cycle apart done");
   endtask
+
+  // The running occasion closed count occasions back ended with ABORTED
+  function void check_aborted(int count);
+    int unsigned counts = scan_build ? sfw.closed[sfw.closed.size()-count].end_seen[BNG_END_W_COUNTS] :
+        fw.closed[fw.closed.size()-count].end_seen[BNG_END_W_COUNTS];
+    if (((counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT & BNG_END_ABORTED) == 0)
+      bng_log::error($sformatf("go_race: the running occasion ended without ABORTED, counts %08h", counts));
+  endfunction
 
   // A GO waits for its fill while firmware rewrites every live register
   // with another set. The occasion must search with the values from before
@@ -2685,6 +2772,129 @@ class bng_top_reg_tests;
     meet_fill(0, next, env.pvif.cycle + 5, unused);
     meet_wait("GO with the live registers rewritten");
     bng_log::note("go_race: live registers rewritten behind a pending GO done");
+  endtask
+
+  // ==========================================================================
+  // Transfers directly after a GO or CTRL write
+  // ==========================================================================
+
+  // A write, then two reads of one register at the smallest APB spacing.
+  // The first read has its setup phase in the cycle after the write's
+  // access phase and must return the value from before the write, the
+  // second the value with the write's effect.
+  task automatic read_pair(string what, int unsigned addr, int unsigned data, int unsigned read_addr,
+                           int unsigned mask, int unsigned old_value, int unsigned new_value);
+    longint unsigned access = env.pvif.cycle + 2;
+    int unsigned unused;
+    int unsigned first;
+    int unsigned second;
+    bit write_error;
+    bit first_error;
+    bit second_error;
+    timed_access(1'b1, addr, data, access, unused, write_error);
+    timed_access(1'b0, read_addr, 0, access + 2, first, first_error, 1'b1);
+    timed_access(1'b0, read_addr, 0, access + 4, second, second_error, 1'b1);
+    if (write_error || first_error || second_error)
+      bng_log::error($sformatf("go_race: %s: PSLVERR %0d on the write, %0d and %0d on the reads", what,
+                               write_error, first_error, second_error));
+    if ((first & mask) != (old_value & mask))
+      bng_log::error($sformatf("go_race: %s: %03h reads %08h in the directly following transfer, expected %08h under mask %08h",
+                               what, read_addr, first, old_value, mask));
+    if ((second & mask) != (new_value & mask))
+      bng_log::error($sformatf("go_race: %s: %03h reads %08h in the transfer after, expected %08h under mask %08h",
+                               what, read_addr, second, new_value, mask));
+  endtask
+
+  // A GO for buffer 1, which has no fill and waits, read back through
+  // OCCASION and STATUS.PENDING. CTRL.ABORT cancels it again, seen through
+  // STATUS.PENDING, and CTRL.HALT is set and cleared, seen through
+  // STATUS.HALTED with the AXI master idle.
+  task automatic read_after_write();
+    bng_image next = meet_image(4400);
+    int unsigned number;
+    int detections;
+    meet_config();
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_PENDING | BNG_STATUS_BUSY | BNG_STATUS_HALTED);
+
+    number = occasion_read();
+    meet_expect(1, 1'b0, next, next.llr.size(), 1'b1, detections);
+    read_pair("GO", BNG_REG_GO, 1, BNG_REG_OCCASION, BNG_OCCASION_MASK, number, number + 1);
+    cancel_newest();
+    read_pair("ABORT", BNG_REG_CTRL, BNG_CTRL_ABORT, BNG_REG_STATUS, BNG_STATUS_PENDING, BNG_STATUS_PENDING, 0);
+    meet_wait("GO cancelled by ABORT");
+
+    meet_expect(1, 1'b0, next, next.llr.size(), 1'b1, detections);
+    read_pair("GO", BNG_REG_GO, 1, BNG_REG_STATUS, BNG_STATUS_PENDING, 0, BNG_STATUS_PENDING);
+    cancel_newest();
+    read_pair("ABORT", BNG_REG_CTRL, BNG_CTRL_ABORT, BNG_REG_OCCASION, BNG_OCCASION_MASK, number + 2,
+              number + 2);
+    meet_wait("GO cancelled by ABORT");
+
+    read_pair("HALT", BNG_REG_CTRL, BNG_CTRL_HALT, BNG_REG_STATUS, BNG_STATUS_HALTED, 0, BNG_STATUS_HALTED);
+    read_pair("HALT cleared", BNG_REG_CTRL, 0, BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED, 0);
+    bng_log::note("go_race: reads directly after GO and CTRL writes done");
+  endtask
+
+  // An occasion runs on buffer 0 while GOs for buffer 1 follow each other
+  // at the smallest APB spacing. Each GO cancels the one before it, whose
+  // end record waits behind the running occasion. The GO that would need
+  // a fifth cancelled end record must be refused, judged against a
+  // GO_FULL that counts the GO in the transfer directly before it.
+  localparam int GoSpacingMax = 8;
+
+  task automatic go_full_spacing();
+    bng_image image = pressure_image(PressureDetections, 4500);
+    bng_image next = meet_image(4501);
+    bng_fill request;
+    longint unsigned access;
+    int unsigned unused;
+    int unsigned number;
+    int decodes_predicted;
+    int detections;
+    int refused = -1;
+    int accepted;
+    bit error;
+
+    env.fill_wait(0, image, request);
+    pressure_go(0, image, PressureDetections, decodes_predicted);
+    if (scan_build) sfw.expected[$].exact = 1'b0;
+    else fw.expected[$].exact = 1'b0;
+    meet_config();
+    number = occasion_read();
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_BUSY, BNG_STATUS_BUSY | BNG_STATUS_PENDING | BNG_STATUS_GO_FULL);
+
+    access = env.pvif.cycle + 2;
+    for (int k = 0; k < GoSpacingMax && refused < 0; k++) begin
+      timed_access(1'b1, BNG_REG_GO, 1, access + 2 * longint'(k), unused, error, k > 0);
+      if (error) refused = k;
+      else begin
+        if (k > 0) cancel_newest();
+        meet_expect(1, 1'b0, next, next.llr.size(), 1'b1, detections);
+      end
+    end
+
+    accepted = refused < 0 ? GoSpacingMax : refused;
+
+    // The refused GO changed nothing, so the read after it shows the GO
+    // two transfers back
+    timed_access(1'b0, BNG_REG_STATUS, 0, access + 2 * (longint'(accepted) + 1), unused, error, 1'b1);
+    if (error || (unused & (BNG_STATUS_PENDING | BNG_STATUS_GO_FULL)) != (BNG_STATUS_PENDING | BNG_STATUS_GO_FULL))
+      bng_log::error($sformatf("go_race: STATUS %08h, PSLVERR %0d after the refused GO, PENDING and GO_FULL expected",
+                               unused, error));
+    bng_log::note($sformatf("go_race: GO %0d of a back-to-back run refused", refused + 1));
+    if (refused != BNG_END_QUEUE_DEPTH + 1)
+      bng_log::error($sformatf("go_race: back-to-back GOs behind a running occasion: GO %0d refused, expected GO %0d, the first that needs a cancelled end record beyond %0d",
+                               refused + 1, BNG_END_QUEUE_DEPTH + 2, BNG_END_QUEUE_DEPTH));
+    apb.expect_read(BNG_REG_OCCASION, number + accepted, BNG_OCCASION_MASK);
+    if (refused >= 0) apb.write(BNG_REG_GO, 1, 1'b1);
+
+    // ABORT may still cancel the pending GO into a fifth end record
+    if (accepted > 0) cancel_newest();
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
+    meet_wait("back-to-back GOs");
+    check_aborted(accepted + 1);
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_BUSY | BNG_STATUS_PENDING | BNG_STATUS_GO_FULL);
+    bng_log::note("go_race: GOs at the smallest spacing against GO_FULL done");
   endtask
 
 endclass

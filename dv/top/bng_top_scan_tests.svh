@@ -166,44 +166,61 @@ class bng_top_scan_tests;
   // ==========================================================================
 
   // Random CORESETs, sizes and masks, with codewords of random RNTIs at
-  // positions that do not share CCEs
+  // positions that do not share CCEs. A draw on which no codeword fits,
+  // because no reachable position has E >= A + 24, is drawn again.
+  localparam int RntiDraws = 20;
+
   task automatic t_rnti();
     setup();
     for (int round = 0; round < 3; round++) begin
-      bng_scan_cfg cfg = cfg_base(rng.range(16, 48), 16 + 4 * rng.range(5, 28));
+      bng_scan_cfg cfg;
       bng_image image;
       bng_scan_expect occ;
-      int unsigned order[$];
       int unsigned planted[$];
       int rntis[$];
-      bit used[int];
-      int jobs;
+      int draw = 0;
 
-      foreach (cfg.sizes[s]) cfg.sizes[s] = rng.range(A_MIN, A_MAX);
-      cfg.al_mask = rng.range(1, 'h1F);
-      cfg.size_mask = rng.range(1, 'hF);
-      cfg.order(order);
-      image = image_noise(cfg, rng.range(4, 31));
-      jobs = cfg.reach(order, fill_len(image));
-
-      for (int attempt = 0; attempt < 60 && planted.size() < 6 && jobs > 0; attempt++) begin
-        int unsigned position = order[rng.range(0, jobs - 1)];
-        int first = bng_scan_cfg::pos_cce(position);
-        int al = 1 << bng_scan_cfg::pos_al(position);
-        int rnti = rng.range(0, 'hFFFF);
-        bit free = 1'b1;
-        if (cfg.e(position) < cfg.a(position) + BNG_CRC_LEN) continue;
-        for (int c = first; c < first + al; c++) if (used.exists(c)) free = 1'b0;
-        if (!free) continue;
-        if (!plant(cfg, image, position, rnti, rng.range(1, 1 << 20))) continue;
-        for (int c = first; c < first + al; c++) used[c] = 1'b1;
-        planted.push_back(position);
-        rntis.push_back(rnti);
+      while (planted.size() == 0) begin
+        if (draw == RntiDraws)
+          $fatal(1, "scan_rnti: no codeword fits round %0d in %0d draws of its configuration", round, RntiDraws);
+        if (draw > 0) bng_log::note($sformatf("scan_rnti: no codeword fits draw %0d of round %0d, drawn again", draw, round));
+        draw++;
+        rnti_draw(cfg, image, planted, rntis);
       end
-      if (planted.size() == 0) $fatal(1, "scan_rnti: no codeword fits round %0d", round);
 
       occasion(cfg, image, round % 2, occ);
       expect_recovered(occ, planted, rntis);
+    end
+  endtask
+
+  // One configuration and image, with up to six codewords planted
+  task automatic rnti_draw(output bng_scan_cfg cfg, output bng_image image, ref int unsigned planted[$],
+                           ref int rntis[$]);
+    int unsigned order[$];
+    bit used[int];
+    int jobs;
+
+    cfg = cfg_base(rng.range(16, 48), 16 + 4 * rng.range(5, 28));
+    foreach (cfg.sizes[s]) cfg.sizes[s] = rng.range(A_MIN, A_MAX);
+    cfg.al_mask = rng.range(1, 'h1F);
+    cfg.size_mask = rng.range(1, 'hF);
+    cfg.order(order);
+    image = image_noise(cfg, rng.range(4, 31));
+    jobs = cfg.reach(order, fill_len(image));
+
+    for (int attempt = 0; attempt < 60 && planted.size() < 6 && jobs > 0; attempt++) begin
+      int unsigned position = order[rng.range(0, jobs - 1)];
+      int first = bng_scan_cfg::pos_cce(position);
+      int al = 1 << bng_scan_cfg::pos_al(position);
+      int rnti = rng.range(0, 'hFFFF);
+      bit free = 1'b1;
+      if (cfg.e(position) < cfg.a(position) + BNG_CRC_LEN) continue;
+      for (int c = first; c < first + al; c++) if (used.exists(c)) free = 1'b0;
+      if (!free) continue;
+      if (!plant(cfg, image, position, rnti, rng.range(1, 1 << 20))) continue;
+      for (int c = first; c < first + al; c++) used[c] = 1'b1;
+      planted.push_back(position);
+      rntis.push_back(rnti);
     end
   endtask
 
