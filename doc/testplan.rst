@@ -526,18 +526,18 @@ LeafAbandoned             leaf abandoned by a decode stop               test-cor
 5.4 Results
 -----------
 
-The table below gives the figures of make coverage on SEED = 7, after the
-exclusions of section 5.2. They were measured on the RTL before the leaf's
-unchained flip round was removed and before bng_sc_lanes was split into
-bng_sc_lane_copy and bng_sc_lane_fg, and make coverage has not been run on
-the RTL since. The run was made step by step with make coverage's commands,
-not as one uninterrupted make coverage.
+The table below gives the figures of make coverage on SEED = 7 after the
+exclusions of section 5.2. They come from the data that make test wrote in
+both builds during one run of the CI script on a clean clone of the
+repository, and the report passed on that data. The exclusions remove 50 points in 14
+regions. bng_core.sv and bng_sc.sv hold only instances and continuous
+assignments, which Verilator does not count, so they have no points.
 
 ==========================  ===================  ===================
 File                        Lines                Branches
 ==========================  ===================  ===================
 bng_chanbuf.sv              47 / 47 (100.0%)     26 / 26 (100.0%)
-bng_crc.sv                  130 / 132 (98.5%)    42 / 42 (100.0%)
+bng_crc.sv                  132 / 132 (100.0%)   42 / 42 (100.0%)
 bng_crc_paths.sv            106 / 106 (100.0%)   20 / 20 (100.0%)
 bng_crc_queue.sv            67 / 67 (100.0%)     12 / 12 (100.0%)
 bng_crc_table.sv            51 / 51 (100.0%)     12 / 12 (100.0%)
@@ -559,52 +559,63 @@ bng_reset_sync.sv           5 / 5 (100.0%)       2 / 2 (100.0%)
 bng_rntirec.sv              13 / 13 (100.0%)     2 / 2 (100.0%)
 bng_sc_ctrl.sv              118 / 118 (100.0%)   38 / 38 (100.0%)
 bng_sc_label.sv             22 / 22 (100.0%)     4 / 4 (100.0%)
-bng_sc_lanes.sv             89 / 89 (100.0%)     32 / 32 (100.0%)
-bng_sc_leaf.sv              195 / 197 (99.0%)    44 / 44 (100.0%)
+bng_sc_lane_copy.sv         17 / 17 (100.0%)     6 / 6 (100.0%)
+bng_sc_lane_fg.sv           19 / 19 (100.0%)     16 / 16 (100.0%)
+bng_sc_lanes.sv             40 / 40 (100.0%)     8 / 8 (100.0%)
+bng_sc_leaf.sv              181 / 181 (100.0%)   42 / 42 (100.0%)
 bng_sc_order.sv             39 / 39 (100.0%)     14 / 14 (100.0%)
 bng_sc_reduce.sv            38 / 38 (100.0%)     16 / 16 (100.0%)
-bng_sched.sv                242 / 242 (100.0%)   52 / 52 (100.0%)
+bng_sched.sv                229 / 229 (100.0%)   46 / 46 (100.0%)
 bng_sched_endq.sv           42 / 42 (100.0%)     14 / 14 (100.0%)
-bng_sched_enum.sv           200 / 200 (100.0%)   51 / 52 (98.1%)
-bng_sched_scan.sv           149 / 149 (100.0%)   37 / 38 (97.4%)
+bng_sched_enum.sv           194 / 194 (100.0%)   49 / 50 (98.0%)
+bng_sched_scan.sv           137 / 137 (100.0%)   33 / 34 (97.1%)
 bng_top.sv                  13 / 13 (100.0%)     2 / 2 (100.0%)
-Total                       2492 / 2496 (99.8%)  696 / 698 (99.7%)
+Total                       2436 / 2436 (100.0%)  680 / 682 (99.7%)
 ==========================  ===================  ===================
 
-The lines and branches left uncovered are these:
+The two branches left uncovered are the credit reset of an absent core in
+bng_sched_enum and bng_sched_scan (``core < NumCores`` false). No test runs
+the one-core configuration (NumCores = 1), so they stay in the figures. All
+68 cover points are hit. The rarest are ShortFill, GoRefused, DecodeError,
+ResetMidBurst and CoverFirstBeatWins, hit once each, and DuplicateRnti,
+DetectionInSlot3, BothCoresFinishTogether, ResetMidFill and CoverGoAtStart,
+hit twice each.
 
-* bng_crc, the clamp of the margin to +32,767. It needs a runner-up path more
-  than 32,767 above the chosen one at the final choice, which no test builds
-  and which the list's selection may never leave.
-* bng_sc_leaf, a flip round loaded unchained (``load_flip``) after a late
-  chained request. This code was since shown unreachable and removed.
-* bng_sched_enum and bng_sched_scan, the credit reset of an absent core. No
-  test runs the one-core configuration (NumCores = 1).
+5.5 Cost of Coverage
+--------------------
 
-All 65 cover points but DetectionNegativeMargin are hit. No test gives a ue
-detection whose chosen path lies above a flagged path at the final choice.
-A core or top-level test at low Es/N0 with many decodes should reach it.
+The instrumented models run slower and compile more C++ than plain ones.
+The table below compares the CPU time of tb_core runs with and without
+coverage. Each pair was run side by side on this machine while other jobs
+loaded it (load about 25 on 8 processors), so only the ratio is meaningful.
 
-5.5 Run Time
-------------
+=========  ===========  ============  =====
+Test       Plain (s)    Covered (s)   Ratio
+=========  ===========  ============  =====
+random     2.91         4.90          1.68
+leaves     1.73         3.10          1.79
+=========  ===========  ============  =====
 
-The figures below were measured with make coverage's steps on this machine
-while other builds shared it (load about 14 on 8 cores), with COV_JOBS = 2.
+The instrumented tb_core is generated as 342 C++ files against 190 for the
+plain one. The slow-down of the top-level testbench was not measured.
 
-=================================  ==========  ================================
-Step                               Wall time   Note
-=================================  ==========  ================================
-unit and core models, built        19 min      seven models
-ue top-level model, built          23 min
-scan top-level model, built        21 min
-unit and core tests                3 min
-ue top-level tests                 4.5 min     48 runs, 254 s CPU
-scan top-level tests               4 min       14 runs, 241 s CPU
-merge and report                   3 s
-=================================  ==========  ================================
+The mutant copies build with coverage as well, so each copy takes every C++
+file that its line leaves unchanged from the compiler cache entries of make
+test's own build. A mutant's wall time is mostly the Verilator run and the
+files it recompiles, because its test stops at the first failure. M12 (test-core)
+took 411 s to build and be killed as an instrumented copy, and 615 s as a
+plain copy whose cache held a plain tb_core, both run side by side under the
+same load. Plain copies would also need a second, plain build of every model
+in CI to draw on, and the plain tb_core alone took 32 minutes to build from
+an empty cache under that load. Instrumented copies are therefore kept.
 
-Builds take about 90% of the time. The instrumented tb_core runs its nine
-tests in 81 s of CPU against 66 s without instrumentation (1.23 times).
+In the CI run of section 5.4 the machine also carried a statistics run, a
+layout run and the builds of other work, at a load of 35 to 55 on 8
+processors. The ue and scan top-level builds, started together, took 40 and
+47 minutes from an empty cache. Each top-level mutant copy then took 13 to
+26 minutes, nearly all of it in its rebuild, because most are killed by the
+first test (single) within seconds. The rebuilds of the top level, first
+for make test and then once per mutant, are what makes CI long.
 
 6. Formal Proofs
 ================
