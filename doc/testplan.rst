@@ -533,45 +533,45 @@ repository, and the report passed on that data. The exclusions remove 50 points 
 regions. bng_core.sv and bng_sc.sv hold only instances and continuous
 assignments, which Verilator does not count, so they have no points.
 
-==========================  ===================  ===================
-File                        Lines                Branches
-==========================  ===================  ===================
-bng_chanbuf.sv              47 / 47 (100.0%)     26 / 26 (100.0%)
-bng_crc.sv                  132 / 132 (100.0%)   42 / 42 (100.0%)
-bng_crc_paths.sv            106 / 106 (100.0%)   20 / 20 (100.0%)
-bng_crc_queue.sv            67 / 67 (100.0%)     12 / 12 (100.0%)
-bng_crc_table.sv            51 / 51 (100.0%)     12 / 12 (100.0%)
-bng_dma.sv                  98 / 98 (100.0%)     24 / 24 (100.0%)
-bng_dma_format.sv           40 / 40 (100.0%)     12 / 12 (100.0%)
-bng_fifo.sv                 22 / 22 (100.0%)     16 / 16 (100.0%)
-bng_ingress.sv              73 / 73 (100.0%)     28 / 28 (100.0%)
-bng_list.sv                 89 / 89 (100.0%)     22 / 22 (100.0%)
-bng_list_sort.sv            52 / 52 (100.0%)     8 / 8 (100.0%)
-bng_psum.sv                 36 / 36 (100.0%)     12 / 12 (100.0%)
-bng_ram_sp.sv               6 / 6 (100.0%)       4 / 4 (100.0%)
-bng_ratrec.sv               128 / 128 (100.0%)   44 / 44 (100.0%)
-bng_ratrec_code.sv          65 / 65 (100.0%)     24 / 24 (100.0%)
-bng_ratrec_combine.sv       15 / 15 (100.0%)     2 / 2 (100.0%)
-bng_ratrec_deint.sv         40 / 40 (100.0%)     10 / 10 (100.0%)
-bng_ratrec_frozen.sv        53 / 53 (100.0%)     14 / 14 (100.0%)
-bng_regs.sv                 209 / 209 (100.0%)   56 / 56 (100.0%)
-bng_reset_sync.sv           5 / 5 (100.0%)       2 / 2 (100.0%)
-bng_rntirec.sv              13 / 13 (100.0%)     2 / 2 (100.0%)
-bng_sc_ctrl.sv              118 / 118 (100.0%)   38 / 38 (100.0%)
-bng_sc_label.sv             22 / 22 (100.0%)     4 / 4 (100.0%)
-bng_sc_lane_copy.sv         17 / 17 (100.0%)     6 / 6 (100.0%)
-bng_sc_lane_fg.sv           19 / 19 (100.0%)     16 / 16 (100.0%)
-bng_sc_lanes.sv             40 / 40 (100.0%)     8 / 8 (100.0%)
-bng_sc_leaf.sv              181 / 181 (100.0%)   42 / 42 (100.0%)
-bng_sc_order.sv             39 / 39 (100.0%)     14 / 14 (100.0%)
-bng_sc_reduce.sv            38 / 38 (100.0%)     16 / 16 (100.0%)
-bng_sched.sv                229 / 229 (100.0%)   46 / 46 (100.0%)
-bng_sched_endq.sv           42 / 42 (100.0%)     14 / 14 (100.0%)
-bng_sched_enum.sv           194 / 194 (100.0%)   49 / 50 (98.0%)
-bng_sched_scan.sv           137 / 137 (100.0%)   33 / 34 (97.1%)
-bng_top.sv                  13 / 13 (100.0%)     2 / 2 (100.0%)
-Total                       2436 / 2436 (100.0%)  680 / 682 (99.7%)
-==========================  ===================  ===================
+==========================  =====================  =====================
+File                        Lines                  Branches
+==========================  =====================  =====================
+bng_chanbuf.sv              47 / 47 (100.0%)       26 / 26 (100.0%)
+bng_crc.sv                  132 / 132 (100.0%)     42 / 42 (100.0%)
+bng_crc_paths.sv            106 / 106 (100.0%)     20 / 20 (100.0%)
+bng_crc_queue.sv            67 / 67 (100.0%)       12 / 12 (100.0%)
+bng_crc_table.sv            51 / 51 (100.0%)       12 / 12 (100.0%)
+bng_dma.sv                  98 / 98 (100.0%)       24 / 24 (100.0%)
+bng_dma_format.sv           40 / 40 (100.0%)       12 / 12 (100.0%)
+bng_fifo.sv                 22 / 22 (100.0%)       16 / 16 (100.0%)
+bng_ingress.sv              73 / 73 (100.0%)       28 / 28 (100.0%)
+bng_list.sv                 89 / 89 (100.0%)       22 / 22 (100.0%)
+bng_list_sort.sv            52 / 52 (100.0%)       8 / 8 (100.0%)
+bng_psum.sv                 36 / 36 (100.0%)       12 / 12 (100.0%)
+bng_ram_sp.sv               6 / 6 (100.0%)         4 / 4 (100.0%)
+bng_ratrec.sv               128 / 128 (100.0%)     44 / 44 (100.0%)
+bng_ratrec_code.sv          65 / 65 (100.0%)       24 / 24 (100.0%)
+bng_ratrec_combine.sv       15 / 15 (100.0%)       2 / 2 (100.0%)
+bng_ratrec_deint.sv         40 / 40 (100.0%)       10 / 10 (100.0%)
+bng_ratrec_frozen.sv        53 / 53 (100.0%)       14 / 14 (100.0%)
+bng_regs.sv                 209 / 209 (100.0%)     56 / 56 (100.0%)
+bng_reset_sync.sv           5 / 5 (100.0%)         2 / 2 (100.0%)
+bng_rntirec.sv              13 / 13 (100.0%)       2 / 2 (100.0%)
+bng_sc_ctrl.sv              118 / 118 (100.0%)     38 / 38 (100.0%)
+bng_sc_label.sv             22 / 22 (100.0%)       4 / 4 (100.0%)
+bng_sc_lane_copy.sv         17 / 17 (100.0%)       6 / 6 (100.0%)
+bng_sc_lane_fg.sv           19 / 19 (100.0%)       16 / 16 (100.0%)
+bng_sc_lanes.sv             40 / 40 (100.0%)       8 / 8 (100.0%)
+bng_sc_leaf.sv              181 / 181 (100.0%)     42 / 42 (100.0%)
+bng_sc_order.sv             39 / 39 (100.0%)       14 / 14 (100.0%)
+bng_sc_reduce.sv            38 / 38 (100.0%)       16 / 16 (100.0%)
+bng_sched.sv                229 / 229 (100.0%)     46 / 46 (100.0%)
+bng_sched_endq.sv           42 / 42 (100.0%)       14 / 14 (100.0%)
+bng_sched_enum.sv           194 / 194 (100.0%)     49 / 50 (98.0%)
+bng_sched_scan.sv           137 / 137 (100.0%)     33 / 34 (97.1%)
+bng_top.sv                  13 / 13 (100.0%)       2 / 2 (100.0%)
+Total                       2436 / 2436 (100.0%)   680 / 682 (99.7%)
+==========================  =====================  =====================
 
 The two branches left uncovered are the credit reset of an absent core in
 bng_sched_enum and bng_sched_scan (``core < NumCores`` false). No test runs
