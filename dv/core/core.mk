@@ -23,7 +23,7 @@ DV_COMMON     := dv/common/bng_tb_pkg.sv dv/common/bng_tb_clock.sv
 # build, while RTL warnings are left to make lint. The core flattens into a
 # few very large C++ functions, and splitting them halves the build time.
 DV_JOBS       ?= 0
-DV_VERILATOR  := verilator --binary -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --timing --assert -Wall -Wno-fatal \
+DV_VERILATOR  := verilator --binary --timing --assert -Wall -Wno-fatal \
                  --x-assign unique --x-initial unique --timescale 1ps/1ps -j $(DV_JOBS) $(VERILATOR_GROUPS) \
                  --output-split 3000 --output-split-cfuncs 300 \
                  rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST) -f dv/formal/bng_fv.f
