@@ -72,9 +72,9 @@ TOP_PLUSARGS     := $(if $(TOP_STOP_ON_FAIL),+MAX_ERRORS=1)
 # Runs that take longest start first, so a parallel test-top does not wait
 # on one of them at its end. A run that stops at the first failure keeps the
 # list order, which puts the short tests first.
-TOP_LONG_RUNS ?= latency irq_clear counter_clear ctrl_race ring_race fill_stall $(TOP_RANDOM_TEST) \
+TOP_LONG_RUNS ?= latency irq_clear counter_clear ctrl_race ring_race counters fill_stall $(TOP_RANDOM_TEST) \
                  $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS)) ring_both abandon_idle reuse_rr_fill \
-                 new_both_busy scan_limit scan_noise
+                 new_both_busy scan_limit scan_noise scan_reset scan_new_occasion
 
 TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timing --assert --timescale 1ps/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
