@@ -42,8 +42,8 @@ netlist check           every cell mapped and every net driven, or the run
 ======================  ======================================================
 
 make synth writes the netlist and the reports below into
-``$(BUILD)/synth/<top>``, and prints the timing summary and the cells of every
-instance.
+``$(BUILD)/synth/<variant>/<top>``, so the ue and scan builds are kept apart,
+and prints the timing summary and the cells of every instance.
 
 ==================  ==========================================================
 File                Content
@@ -53,6 +53,8 @@ cells.rpt           cells and area of every module and of the whole hierarchy
 units.rpt           cells of each instance, as printed by make synth
 paths_max.rpt       the twenty worst setup paths, one per endpoint
 paths_min.rpt       the twenty worst hold paths, one per endpoint
+units_paths.rpt     the worst setup path into each module, where it is
+                    below 1,000 ps, with the instances it passes
 drv.rpt             slew and capacitance violations
 check.rpt           netlist check
 timing.rpt          worst and total negative slack and failing endpoints
@@ -76,35 +78,49 @@ make synth TOP=bng_sc_lanes then finishes in 11 minutes with a peak of 1.2 GB.
 2. Constraints
 ==============
 
-One SDC file holds the constraints of the block. Every port except the clock
-carries separate minimum and maximum delays. The neighbouring
-blocks are assumed to launch and capture in flops on the same clock, with 40
-percent of the period spent outside this block. The table below lists the
-constraints.
+One SDC file holds the constraints of the block, and make synth and make pnr
+read the same file. Every port except the clock carries separate minimum and
+maximum delays. The neighbouring blocks are assumed to launch and capture in
+flops on the same clock, with 40 percent of the period spent outside this
+block. The table below lists the constraints.
 
 =====================  ====================  ==================================
 Constraint             Value                 Applies to
 =====================  ====================  ==================================
-clock period           2,604 ps (384 MHz)    clk_i, ideal, no uncertainty
+clock period           2,604 ps (384 MHz)    clk_i, no uncertainty
 input delay, maximum   1,042 ps              every input except clk_i
 input delay, minimum   50 ps                 every input except clk_i
 output delay, maximum  1,042 ps              every output
 output delay, minimum  50 ps                 every output
+port delay reference   clock pin of the      every port delay
+                       first flop by name
 input drive            BUFx2_ASAP7_75t_R     every input except clk_i
 output load            3.9 fF                every output
-false path             from rst_ni           reset synchronizer
-false path             to asynchronous pins  every flop, before placement only
+false path             from rst_ni           bng_top only, reset synchronizer
+false path             to asynchronous pins  every flop, before layout only
 =====================  ====================  ==================================
 
-The false paths are the only timing exceptions. rst_ni is asynchronous and is
-released through the reset synchronizer. Before placement the synchronized
-reset is one unbuffered net to every flop, so its recovery and removal checks
-would report the missing reset tree and nothing about the design. Only data
-pins are timed until layout buffers the reset, and a placed design sets the
-SDC variable reset_buffered to 1 to time the asynchronous pins again.
+The port delays are measured from the clock pin of one of the design's own
+flops. With an ideal clock this is the clock edge. Once the clock tree is
+built, the neighbouring blocks, on the same tree, see about the same insertion
+delay as this block's flops, so a port path is not charged with the block's
+own insertion delay. Measured from the ideal edge instead, a laid-out
+bng_ingress had 292 hold violations of up to 301 ps from its input ports to
+the macros and flops, which is the insertion delay rather than a path of the
+design.
 
-3. Results
-==========
+The false paths are the only timing exceptions. In bng_top, rst_ni is
+asynchronous and reaches only the reset synchronizer. In a unit, rst_ni is the
+synchronized reset, launched by a flop, so it keeps its port budgets. Before
+layout the synchronized reset is one unbuffered net to every flop, so its
+recovery and removal checks would report the missing reset tree and nothing
+about the design. make synth times only data pins, and make pnr, which buffers
+the reset, sets BNG_RESET_BUFFERED so that the asynchronous pins are timed
+from synthesis on. A placed design read by hand sets the SDC variable
+reset_buffered to 1.
+
+3. Synthesis Results
+====================
 
 3.1 Whole Block
 ---------------
@@ -153,48 +169,71 @@ Every endpoint meets setup. The worst setup slack is +195.0 ps, the total
 negative slack is 0 and the worst hold slack is +43.2 ps with an ideal clock.
 The twenty worst setup paths all run from paddr_i into the register file.
 
-3.2 Limiting Paths
+3.2 Scan Build
+--------------
+
+make synth VARIANT=scan ran on the scan build in 45 minutes on a loaded
+machine, 41 of them in Yosys, with a peak of 3.9 GB. It gives 1,423,904 cells
+and 195,641 um2. The scan build replaces the enumerator with the scan
+enumerator and adds bng_rntirec to each core, which takes 263 cells. The rest
+of the difference to the ue build comes from ABC mapping each instance on its
+own. The table below compares the two whole-block runs.
+
+=========================  ===========  ===========
+Figure                     ue           scan
+=========================  ===========  ===========
+cells                      1,446,092    1,423,904
+area (um2)                 197,683      195,641
+worst setup slack          +195.0 ps    +180.5 ps
+total negative slack       0            0
+worst hold slack           +43.2 ps     +38.4 ps
+=========================  ===========  ===========
+
+Every endpoint meets setup. As in the ue build, the twenty worst setup paths
+run from paddr_i into the register file. Apart from the unbuffered reset, 912
+pins exceed the 320 ps slew limit, at most 639 ps. They are the stage and
+chunk inputs of the sixteen stage copies (45 pins each) and inputs of the
+leaf, all on nets that leave their module.
+
+3.3 Limiting Paths
 ------------------
 
-The table below gives the worst setup path into each unit of the front end
-and of core 0 where it is below 1,000 ps. It comes from an earlier make synth
-run of the whole block on the RTL before the scheduler's start was registered
-and before the leaf formed u = x G ahead of the broadcast, and was not
-repeated for the run of section 3.1. Core 1 is
-within 20 ps of core 0, and every other unit has more than 1,000 ps. Slack is
-in picoseconds.
+The table below gives the worst setup path into each unit where it is below
+1,000 ps, from units_paths.rpt of the make synth VARIANT=scan run of section
+3.2. Each row is the worse of the two cores, and every other unit has more
+than 1,000 ps. Slack is in picoseconds.
 
 =========================  ======  ============================================
 Endpoint unit              Slack   Path
 =========================  ======  ============================================
-bng_sched_endq             +56.0   s_axis_tuser_i through the first-beat logic
-                                   of bng_ingress, the occasion start and stop,
-                                   the enumerator's offer and the
-                                   outstanding-job adder to the end-record
-                                   queue
-bng_regs                   +195.0  paddr_i to the register file
-bng_sched                  +276.6  s_axis_tuser_i to the occasion state
-bng_sc_order               +467.8  stage register of bng_sc_ctrl through the
-                                   pointer table, the crossbar and the f/g
-                                   elements to the least-reliable capture
-bng_sc_leaf                +501.4  least-reliable order to the next chained
-                                   round
-bng_sc_reduce              +596.8  captured LLRs through the adder tree to the
-                                   RATE0 and REP sums
-bng_sc_lane_copy           +622.6  stage register of bng_sc_ctrl through the
-                                   pointer table, the crossbar and the f/g
-                                   elements to the stage copy
-bng_psum                   +641.4  all-flagged answer of bng_crc through the
-                                   walk's stop decision and the leaf's write
-                                   enable to the partial sums
-bng_crc_table              +717.5  job's K in the channel buffer through the
-                                   decode start to the table walk
-bng_sched_enum             +735.4  s_axis_tuser_i to the enumerator
-bng_dma                    +760.4  psel_i to the DMA's register view
-bng_ingress                +777.3  s_axis_tuser_i to the fill state
+bng_regs                   +180.5  paddr_i to the register file
+bng_sc_order               +225.5  stage register of bng_sc_ctrl through the
+                                   crossbar and the f/g elements of lane 0 to
+                                   the sort entries
+bng_sc_leaf                +231.1  captured LLRs of bng_sc_reduce to the list
+                                   request
+bng_top                    +331.4  penable_i through the read data of bng_regs
+                                   to prdata_o
+bng_sc_reduce              +333.8  captured LLRs through the adder tree to the
+                                   ones sums
+bng_sc_lane_copy           +381.9  stage register of bng_sc_ctrl through the
+                                   crossbar and the f/g elements to the stage
+                                   copy
+bng_crc_table              +739.9  channel buffer through bng_sc_ctrl to the
+                                   table walk
+bng_ingress                +758.5  s_axis_tuser_i to the fill state
+bng_sched_endq             +786.4  end-record queue through the scheduler and
+                                   the scan enumerator back to the queue
+bng_dma                    +791.7  psel_i through bng_regs to the DMA's
+                                   register view
+bng_psum                   +821.9  CRC check register of bng_crc_paths through
+                                   bng_sc_ctrl and the leaf's write enable to
+                                   the partial sums
+bng_sched                  +881.3  end-record queue through the scan
+                                   enumerator to the occasion state
 =========================  ======  ============================================
 
-3.3 Units Alone
+3.4 Units Alone
 ---------------
 
 A unit synthesized alone with make synth TOP=<unit> sees the SDC's 40 percent
@@ -227,10 +266,10 @@ bng_chanbuf    77,488   +1152.1 ps
 In the block, step_stage_i and rd_chunk_i come from registers of bng_sc_ctrl,
 sel_choice_i from the output register of bng_list_sort, and child_llr_o and
 rd_o lead to flops of the stage copies and the leaf processors. The same paths
-pass in the whole-block run of section 3.2. The walk controller's
+pass in the whole-block runs of sections 3.1 and 3.2. The walk controller's
 label lookup passes alone with a full input budget on labels_i.
 
-3.4 Failing Paths
+3.5 Failing Paths
 -----------------
 
 The table below lists the failing path groups of earlier runs and what was
@@ -265,7 +304,7 @@ write, because the live registers can change at the earliest in the access
 phase of the next APB transfer, two cycles later.
 
 The s_axis_tuser_i path failed by 36.8 ps with the cores as black boxes, and
-passed by only 56.0 ps in the earlier whole-block run of section 3.2. The
+passed by only 56.0 ps in an earlier whole-block run. The
 scheduler now decides an occasion start one cycle before it takes effect and
 takes it from a register, so the stream input reaches only the registers that
 the decision sets. A first beat accepted in the deciding cycle still wins over
@@ -277,32 +316,188 @@ with +192.9 ps, the worst path into the scheduler had +782.5 ps and the
 worst path from s_axis_tuser_i, to s_axis_tready_o, +348.4 ps. In the
 whole-block run of section 3.1 none of these is among the twenty worst.
 
-4. Untimed Paths and Limits
+4. Layout
+=========
+
+``make pnr UNIT=<module>`` lays out one unit of the ue build with the stock
+OpenROAD flow scripts on the ASAP7 platform as installed, from syn/config.mk
+and the SDC of section 2. The block is far too large to lay out whole on the
+machines used here, so the units of up to about 60,000 cells are laid out
+alone, and a larger unit through its sub-units. The flow runs from synthesis
+to the final report and writes into ``$(BUILD)/pnr/<unit>``, with the tool
+log in flow.log. ``make pnr-report`` prints the figures of every unit with
+syn/pnr_report, and fails when a report, a section of it or a line in it is
+missing or cannot be read.
+
+The table below gives the settings of syn/config.mk. The rest are the flow's
+and the platform's defaults.
+
+==========================  ==================================================
+Setting                     Value
+==========================  ==================================================
+front end                   slang, with SYNTHESIS and BNG_RAM_MACRO defined
+synthesis                   flattened, ABC at the SDC's 2,604 ps, no platform
+                            adder mapping, as in make synth
+corners                     WC: SS RVT (0.63 V, 100 C), BC: FF RVT (0.77 V,
+                            25 C), fakeram7_2048x39 typical in both
+floorplan                   40 percent core utilization, aspect ratio 1,
+                            and less for the units with the most ports
+placement density           the placer's lower bound plus 0.2
+pins                        M4 and M6 horizontal, M5 and M7 vertical, one
+                            track apart
+macros                      fakeram7_2048x39 in bng_ingress, 2 um halo
+reset                       BNG_RESET_BUFFERED, recovery and removal timed
+per-corner report           syn/pnr_corners.tcl after the final extraction
+processors                  NUM_CORES=3
+==========================  ==================================================
+
+A unit alone has many more ports than its area gives room for. bng_sc_ctrl
+has 3,112 port bits and, at 40 percent utilization, a die perimeter with
+1,652 pin places at the flow's default of M4 and M5 two tracks apart, so the
+pins use every track of two layer pairs. At that density, 19 pins per micron
+of perimeter, the detailed router still had seven violations in bng_sc_ctrl
+after eight iterations. The units in the table below therefore get a lower
+utilization, chosen for about ten pins per micron.
+
+================  ==========  ===========  ===========
+Unit              Port bits   Area (um2)   Utilization
+================  ==========  ===========  ===========
+bng_sc_ctrl       3,112       559          10 percent
+bng_sc_lane_fg    9,800       2,857        5 percent
+bng_sc_order      5,196       3,495        20 percent
+================  ==========  ===========  ===========
+
+The port bits and areas are those of the make synth VARIANT=scan run.
+
+The final report extracts the parasitics with OpenRCX, propagates the clock
+and writes the files below into ``reports/asap7/<unit>/base``.
+
+=========================  =====================================================
+File                       Content
+=========================  =====================================================
+6_corners.rpt              clock mode, and worst and total setup and hold slack
+                           at each corner
+6_paths_max_<corner>.rpt   the five worst setup paths, one per endpoint
+6_paths_min_<corner>.rpt   the five worst hold paths, one per endpoint
+5_route_drc.rpt            the detailed router's violations
+drt_antennas.log           antenna check after detailed routing
+=========================  =====================================================
+
+4.1 Results
+-----------
+
+The table below gives the figures printed by make pnr-report for the units
+laid out so far, with slack in picoseconds. Cells are the standard cells
+without the tap cells, area includes the macros, and utilization is that of
+the core. DRC and antenna counts are those after detailed routing. A unit
+marked not run has no finished layout.
+
+================  ======  ======  ==========  =====  ========  ===  ========  ===  =======
+Unit              Corner  Cells   Area (um2)  Util.  Setup WS  TNS  Hold WS   DRC  Antenna
+================  ======  ======  ==========  =====  ========  ===  ========  ===  =======
+bng_ingress       WC      1,736   13,834      40.4   +257.3    0    +56.7     0    0
+bng_ingress       BC      1,736   13,834      40.4   +402.2    0    +25.0     0    0
+bng_regs          WC      10,102  1,218       46.1   +141.8    0    +62.2     0    0
+bng_regs          BC      10,102  1,218       46.1   +349.8    0    +39.5     0    0
+================  ======  ======  ==========  =====  ========  ===  ========  ===  =======
+
+bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
+layout took 62 minutes on a loaded machine, 52 of them in detailed routing,
+with a peak of 4.8 GB. Its worst setup path runs from s_axis_tuser_i through
+the first-beat logic to fill_start_o, and its worst hold path at BC from the
+write data register to the data input of a macro.
+
+bng_regs has 10,102 cells after layout against 6,941 in make synth, among
+them 1,324 buffers from timing repair and 1,202 tie cells, one per constant
+input. Its layout took 57 minutes with a peak of 4.0 GB. Its worst setup path
+runs from penable_i through the write decode to ring_reset_o,
+a path from an input to an output that has 20 percent of the period for the
+unit, and its worst hold paths at BC are flops that feed back to themselves.
+
+The units below had no finished layout when this section was written. They
+are laid out one after the other with make pnr in the order given.
+
+================  =======================================================
+Unit              State
+================  =======================================================
+bng_list_sort     not run to the end, routing when this section was written
+bng_dma           not run to the end, placing when this section was written
+bng_sc_ctrl       not run, a first layout at 40 percent utilization was
+                  stopped when the machine ran out of memory in detailed
+                  routing
+bng_sc_lane_copy  not run, waiting
+bng_sched         not run, waiting
+bng_sc_lane_fg    not run, waiting
+bng_crc           not run, waiting
+bng_ratrec        not run, waiting, laid out with no other layout beside it
+bng_sc_order      not run, waiting, laid out with no other layout beside it
+bng_sc_reduce     not run, waiting, laid out with no other layout beside it
+bng_psum          not run, waiting, laid out with no other layout beside it
+================  =======================================================
+
+4.2 Units Not Laid Out
+----------------------
+
+The logic below is not laid out, either because it repeats a unit that is or
+because the unit is too large to lay out alone and is not split into
+sub-units. The cell counts are those of the make synth VARIANT=scan run of
+section 3.2, for one core.
+
+===========================  =======  =========================================
+Logic                        Cells    Reason
+===========================  =======  =========================================
+bng_chanbuf with its label   77,488   above 60,000 cells, no sub-unit besides
+lookup                                the 5,412-cell label lookup
+bng_sc_leaf without its      42,180   laid out only through bng_sc_order and
+sub-units                             bng_sc_reduce
+bng_list without its         10,754   laid out only through bng_list_sort and
+sub-units                             bng_psum
+bng_sc_lanes without its     7,280    laid out only through one
+sub-units                             bng_sc_lane_copy and one bng_sc_lane_fg
+seven more stage copies and  298,198  the same modules as the one laid out
+f/g crossbars
+bng_sc_ctrl, bng_crc and     all      laid out for one core, the second core
+the rest of the second core           is the same RTL
+bng_top without its units    19       the GO register stage and the reset
+                                      synchronizer
+===========================  =======  =========================================
+
+5. Untimed Paths and Limits
 ===========================
 
 The timing of make synth leaves out the effects below, so positive slack before
-layout is necessary but not sufficient.
+layout is necessary but not sufficient. The last column says whether make pnr
+covers the effect.
 
-======================================  =======================================
-Effect                                  Reason
-======================================  =======================================
-reset recovery and removal              the reset tree is built in layout
-clock skew and uncertainty              the clock is ideal before clock tree
-                                        synthesis
-wire delay                              no placement, so only pin loads are
-                                        seen
-fanout across module ports              buffered per module, so a net that
-                                        leaves a module is sized for a fixed
-                                        load
-macro timing                            the fakeram7_2048x39 model is given at
-                                        the typical corner only
-the scan build                          make synth VARIANT=scan has not been
-                                        run
-======================================  =======================================
+====================================  ===============================  =========
+Effect                                Reason                           make pnr
+====================================  ===============================  =========
+reset recovery and removal            the reset tree is built in       timed
+                                      layout
+clock skew                            the clock is ideal before clock  timed
+                                      tree synthesis
+wire delay                            no placement, so only pin loads  extracted
+                                      are seen
+fanout across module ports            buffered per module, so a net    within
+                                      that leaves a module is sized    the unit
+                                      for a fixed load
+paths between units                   a unit laid out alone sees its   not
+                                      neighbours only as port budgets  timed
+macro timing                          the fakeram7_2048x39 model is    same
+                                      given at the typical corner
+                                      only
+====================================  ===============================  =========
 
 Fanout across module ports shows in drv.rpt. Apart from the unbuffered reset,
-six nets per core exceed the 320 ps slew limit, at most 547 ps. They are five
-step stage and chunk bits of bng_sc_ctrl and one write stage bit of
-bng_sc_lanes, which fan out to the eight stage copies and, for the step bits,
-the partial sums and the leaf. Their delay at that slew is included in the
-results above, and layout buffers them.
+six nets per core of the ue build exceed the 320 ps slew limit, at most
+547 ps. They are five step stage and chunk bits of bng_sc_ctrl and one write
+stage bit of bng_sc_lanes, which fan out to the eight stage copies and, for
+the step bits, the partial sums and the leaf. Their delay at that slew is
+included in the results above, and layout buffers them.
+
+The clock has no uncertainty in either flow. In make pnr, OpenSTA warns
+(STA-1111) that timing arcs of the fast-corner XOR2, XNOR2 and HAxp5 cells are
+not found in the slow-corner cells, which the timing graph is built from. How
+those arcs are then timed at BC was not checked. The layouts time each unit with the SDC's port
+budgets, which section 3.4 shows can be tighter or looser than the unit's
+real neighbours.
