@@ -387,19 +387,20 @@ drt_antennas.log           antenna check after detailed routing
 -----------
 
 The table below gives the figures printed by make pnr-report for the units
-laid out so far, with slack in picoseconds. Cells are the standard cells
-without the tap cells, area includes the macros, and utilization is that of
-the core. DRC and antenna counts are those after detailed routing. A unit
-marked not run has no finished layout.
+laid out so far. Cells are the standard cells without the tap cells, area in
+um2 includes the macros, and utilization is that of the core in percent.
+Setup and hold are the worst slack in picoseconds with the extracted
+parasitics and a propagated clock, and TNS the total negative setup slack.
+DRC and antenna (Ant.) count the violations after detailed routing.
 
-================  ======  ======  ==========  =====  ========  ===  ========  ===  =======
-Unit              Corner  Cells   Area (um2)  Util.  Setup WS  TNS  Hold WS   DRC  Antenna
-================  ======  ======  ==========  =====  ========  ===  ========  ===  =======
-bng_ingress       WC      1,736   13,834      40.4   +257.3    0    +56.7     0    0
-bng_ingress       BC      1,736   13,834      40.4   +402.2    0    +25.0     0    0
-bng_regs          WC      10,102  1,218       46.1   +141.8    0    +62.2     0    0
-bng_regs          BC      10,102  1,218       46.1   +349.8    0    +39.5     0    0
-================  ======  ======  ==========  =====  ========  ===  ========  ===  =======
+================  ======  ======  ======  ====  ======  ===  =====  ===  ====
+Unit              Corner  Cells   Area    Util  Setup   TNS  Hold   DRC  Ant.
+================  ======  ======  ======  ====  ======  ===  =====  ===  ====
+bng_ingress       WC      1,736   13,834  40.4  +257.3  0    +56.7  0    0
+bng_ingress       BC      1,736   13,834  40.4  +402.2  0    +25.0  0    0
+bng_regs          WC      10,102  1,218   46.1  +141.8  0    +62.2  0    0
+bng_regs          BC      10,102  1,218   46.1  +349.8  0    +39.5  0    0
+================  ======  ======  ======  ====  ======  ===  =====  ===  ====
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
 layout took 62 minutes on a loaded machine, 52 of them in detailed routing,
@@ -498,6 +499,6 @@ included in the results above, and layout buffers them.
 The clock has no uncertainty in either flow. In make pnr, OpenSTA warns
 (STA-1111) that timing arcs of the fast-corner XOR2, XNOR2 and HAxp5 cells are
 not found in the slow-corner cells, which the timing graph is built from. How
-those arcs are then timed at BC was not checked. The layouts time each unit with the SDC's port
-budgets, which section 3.4 shows can be tighter or looser than the unit's
-real neighbours.
+those arcs are then timed at BC was not checked. The layouts time each unit
+with the SDC's port budgets, which section 3.4 shows can be tighter or looser
+than the unit's real neighbours.
