@@ -62,10 +62,12 @@ foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -endpo
     continue
   }
   set through {}
+  set last -
   foreach point [get_property $path points] {
     set instance [instance_of [instance_of [get_full_name [get_property $point pin]]]]
-    if {$instance ne [lindex $through end]} {
+    if {$instance ne $last} {
       lappend through $instance
+      set last $instance
     }
   }
   dict set worst $module [list $slack [get_full_name [get_property $path startpoint]] $endpoint $through]
