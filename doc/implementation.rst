@@ -104,10 +104,11 @@ The port delays are measured from the clock pin of one of the design's own
 flops. With an ideal clock this is the clock edge. Once the clock tree is
 built, the neighbouring blocks, on the same tree, see about the same insertion
 delay as this block's flops, so a port path is not charged with the block's
-own insertion delay. Measured from the ideal edge instead, a laid-out
-bng_ingress had 292 hold violations of up to 301 ps from its input ports to
-the macros and flops, which is the insertion delay rather than a path of the
-design.
+own insertion delay. Measured from the ideal edge instead, bng_ingress had
+292 hold violations of up to 301 ps after clock tree synthesis, from its input
+ports to the macros and flops, and hold repair stopped at the flow's buffer
+limit. The violations came from the insertion delay rather than from a path
+of the design.
 
 The false paths are the only timing exceptions. In bng_top, rst_ni is
 asynchronous and reaches only the reset synchronizer. In a unit, rst_ni is the
