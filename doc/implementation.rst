@@ -105,9 +105,9 @@ flops. With an ideal clock this is the clock edge. Once the clock tree is
 built, the neighbouring blocks, on the same tree, see about the same insertion
 delay as this block's flops, so a port path is not charged with the block's
 own insertion delay. Measured from the ideal edge instead, bng_ingress had
-292 hold violations of up to 301 ps after clock tree synthesis, with a clock
-insertion delay of about 250 ps, and hold repair stopped at the flow's buffer
-limit. Measured from a flop's clock pin, the same unit had 89 hold violations
+292 hold violations of up to 301 ps after clock tree synthesis, and hold
+repair stopped at the flow's buffer limit. Its finished layout has a clock
+insertion delay of 250 ps at WC. Measured from a flop's clock pin, the same unit had 89 hold violations
 at that point, and 186 hold buffers repaired them.
 
 The false paths are the only timing exceptions. In bng_top, rst_ni is
