@@ -423,7 +423,11 @@ are laid out one after the other with make pnr in the order given.
 Unit              State
 ================  =======================================================
 bng_list_sort     not run to the end, routing when this section was written
-bng_dma           not run to the end, placing when this section was written
+bng_dma           not run to the end, routing when this section was
+                  written, and after clock tree synthesis missing setup by
+                  319.5 ps at WC from ring_rd_i through the unread count
+                  and the watermark compare to watermark_o, a path from an
+                  input to an output
 bng_sc_ctrl       not run, a first layout at 40 percent utilization was
                   stopped when the machine ran out of memory in detailed
                   routing
