@@ -117,7 +117,10 @@ ctrl_race           DISCARD1 against the TLAST of a fill, HALT against the
                     and every end record must fit its skipped jobs and
                     decode count
 scan_rnti           codewords of random RNTIs at random positions, sizes,
-                    masks, CCE_LLRS and CORESETs, recovered RNTIs and records
+                    masks, CCE_LLRS and CORESETs, recovered RNTIs and records.
+                    A round whose drawn configuration leaves no position where
+                    a codeword fits is drawn again, up to 20 times, and the
+                    test stops with an error if none fits
 scan_threshold      one codeword of margin m searched with SCAN_THRESHOLD at m,
                     m + 1, m - 1, 0 and 32,767
 scan_limit          135-CCE CORESET of 259 positions: SCAN_LIMIT, skipped
@@ -140,24 +143,44 @@ halt_pressure       CTRL.HALT written while records wait behind AWREADY held
                     low, WREADY held low, both, or a burst stalled after one
                     to three beats, two trials of each with random timing.
                     Once HALTED shows, every burst is whole, at most four
-                    started or ended after the access phase, CNT_DETECTIONS
-                    equals the detection records in the ring, and neither it
-                    nor CNT_DECODES moves while halted with every channel
-                    ready. The block is then reset alone with a GO waiting
-                    and a cancelled end record queued, which it must forget,
-                    a fill and a CTRL read start in the first cycle after
-                    it, and an occasion runs against the model. It fails on
-                    the present RTL, whose DMA keeps taking results while
-                    HALT is set
+                    started or ended after the access phase, and
+                    CNT_DETECTIONS is at most four above the detection
+                    records in the ring. With every channel ready for 1,500
+                    to 3,000 cycles no burst starts, and CNT_DETECTIONS
+                    rises until the queue of four records is full. In the
+                    second round HALT is then cleared, and the queued
+                    records, the rest of the occasion and a cancelled GO's
+                    end record must be written in order and match the model,
+                    with CNT_DETECTIONS equal to the detection records in the
+                    ring and no burst after HALT is set again. The block is
+                    then reset alone with a GO waiting (and in the first
+                    round records queued), which it must forget, a fill and a
+                    CTRL read start in the first cycle after it, and an
+                    occasion runs against the model
 go_race             GO against the TLAST of its buffer's fill at offsets from
                     -3 to 3 cycles, each occasion exact against the model
                     with the fill's length, and CTRL.ABORT followed by a GO
                     back to back and one cycle apart while an occasion runs
                     and another GO waits. The running occasion must end with
                     ABORTED and the waiting GO with CANCELLED, and the new
-                    GO waits for its fill and runs in full. Last, every live
+                    GO waits for its fill and runs in full. Every live
                     register is rewritten behind a GO that waits for its
-                    fill, which must search with the values from before
+                    fill, which must search with the values from before.
+                    OCCASION and STATUS.PENDING are read in the transfer
+                    directly after a GO (setup phase in the cycle after the
+                    access phase), where they must hold the values from
+                    before the GO, and in the transfer after that, where they
+                    must hold the new ones. Last, GOs follow each other at
+                    the smallest APB spacing behind a running occasion until
+                    one is refused, which must be the sixth, the first that
+                    would need a fifth cancelled end record
+ctrl_read           STATUS read in the transfer directly after a CTRL write
+                    and in the transfer after that, for an ABORT that cancels
+                    a waiting GO (PENDING) and for HALT set and cleared with
+                    the AXI master idle (HALTED). The first read must return
+                    the value from before the write, the second the new one.
+                    It fails on the present RTL, whose STATUS.HALTED already
+                    changes in the directly following read
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
@@ -182,7 +205,7 @@ would need a replayed occasion of 96 decodes per trial, which is too slow.
 The HALT sweep of ctrl_race counts AWVALID rises with AWREADY high.
 halt_pressure covers the records that the DMA has taken before HALT and
 writes later under back-pressure. No port shows a record being taken, so it
-judges them by the counters, which the DMA adds when it takes a result.
+judges the queue by the counters, which the DMA adds when it takes a result.
 
 3. Top-Level Tests
 ==================

@@ -63,7 +63,7 @@ class bng_top_reg_tests;
   static function bit has(string name);
     case (name)
       "reg_header", "reg_errors", "counters", "counter_clear": return 1'b1;
-      "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race": return 1'b1;
+      "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race", "ctrl_read": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -108,6 +108,7 @@ class bng_top_reg_tests;
       "ctrl_race":     t_ctrl_race();
       "halt_pressure": t_halt_pressure();
       "go_race":       t_go_race();
+      "ctrl_read":     t_ctrl_read();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
   endtask
@@ -2549,8 +2550,8 @@ class bng_top_reg_tests;
   // fill's length. Then CTRL.ABORT and a GO are written back to back, and
   // one cycle apart, while an occasion runs and another GO waits. The ABORT
   // stops the running occasion and cancels the waiting GO, and the new GO
-  // waits for its fill and runs in full. Last, reads and GOs follow GO and
-  // CTRL writes at the smallest APB spacing.
+  // waits for its fill and runs in full. Last, reads and GOs follow GO
+  // writes at the smallest APB spacing.
   localparam int MeetCceLlrs = 40;
   localparam int MeetBeats   = 5;
 
@@ -2565,7 +2566,7 @@ class bng_top_reg_tests;
     go_tlast();
     abort_go();
     pending_live();
-    read_after_write();
+    go_read_after();
     go_full_spacing();
   endtask
 
@@ -2795,44 +2796,38 @@ class bng_top_reg_tests;
     timed_access(1'b0, read_addr, 0, access + 2, first, first_error, 1'b1);
     timed_access(1'b0, read_addr, 0, access + 4, second, second_error, 1'b1);
     if (write_error || first_error || second_error)
-      bng_log::error($sformatf("go_race: %s: PSLVERR %0d on the write, %0d and %0d on the reads", what,
+      bng_log::error($sformatf("read after %s: PSLVERR %0d on the write, %0d and %0d on the reads", what,
                                write_error, first_error, second_error));
     if ((first & mask) != (old_value & mask))
-      bng_log::error($sformatf("go_race: %s: %03h reads %08h in the directly following transfer, expected %08h under mask %08h",
+      bng_log::error($sformatf("read after %s: %03h reads %08h in the directly following transfer, expected %08h under mask %08h",
                                what, read_addr, first, old_value, mask));
     if ((second & mask) != (new_value & mask))
-      bng_log::error($sformatf("go_race: %s: %03h reads %08h in the transfer after, expected %08h under mask %08h",
+      bng_log::error($sformatf("read after %s: %03h reads %08h in the transfer after, expected %08h under mask %08h",
                                what, read_addr, second, new_value, mask));
   endtask
 
   // A GO for buffer 1, which has no fill and waits, read back through
-  // OCCASION and STATUS.PENDING. CTRL.ABORT cancels it again, seen through
-  // STATUS.PENDING, and CTRL.HALT is set and cleared, seen through
-  // STATUS.HALTED with the AXI master idle.
-  task automatic read_after_write();
+  // OCCASION and STATUS.PENDING
+  task automatic go_read_after();
     bng_image next = meet_image(4400);
     int unsigned number;
     int detections;
     meet_config();
-    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_PENDING | BNG_STATUS_BUSY | BNG_STATUS_HALTED);
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_PENDING | BNG_STATUS_BUSY);
 
     number = occasion_read();
     meet_expect(1, 1'b0, next, next.llr.size(), 1'b1, detections);
     read_pair("GO", BNG_REG_GO, 1, BNG_REG_OCCASION, BNG_OCCASION_MASK, number, number + 1);
     cancel_newest();
-    read_pair("ABORT", BNG_REG_CTRL, BNG_CTRL_ABORT, BNG_REG_STATUS, BNG_STATUS_PENDING, BNG_STATUS_PENDING, 0);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
     meet_wait("GO cancelled by ABORT");
 
     meet_expect(1, 1'b0, next, next.llr.size(), 1'b1, detections);
     read_pair("GO", BNG_REG_GO, 1, BNG_REG_STATUS, BNG_STATUS_PENDING, 0, BNG_STATUS_PENDING);
     cancel_newest();
-    read_pair("ABORT", BNG_REG_CTRL, BNG_CTRL_ABORT, BNG_REG_OCCASION, BNG_OCCASION_MASK, number + 2,
-              number + 2);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
     meet_wait("GO cancelled by ABORT");
-
-    read_pair("HALT", BNG_REG_CTRL, BNG_CTRL_HALT, BNG_REG_STATUS, BNG_STATUS_HALTED, 0, BNG_STATUS_HALTED);
-    read_pair("HALT cleared", BNG_REG_CTRL, 0, BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED, 0);
-    bng_log::note("go_race: reads directly after GO and CTRL writes done");
+    bng_log::note("go_race: reads directly after GO writes done");
   endtask
 
   // An occasion runs on buffer 0 while GOs for buffer 1 follow each other
@@ -2895,6 +2890,43 @@ class bng_top_reg_tests;
     check_aborted(accepted + 1);
     apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_BUSY | BNG_STATUS_PENDING | BNG_STATUS_GO_FULL);
     bng_log::note("go_race: GOs at the smallest spacing against GO_FULL done");
+  endtask
+
+  // ==========================================================================
+  // Reads directly after a CTRL write
+  // ==========================================================================
+
+  // A GO waits for a fill that never comes, and CTRL.ABORT cancels it, read
+  // back through STATUS.PENDING. CTRL.HALT is then set and cleared with the
+  // AXI master idle, read back through STATUS.HALTED. Each read pair must
+  // return the value from before the write and then the new one.
+  task automatic t_ctrl_read();
+    bng_image next;
+    int unsigned number;
+    int detections;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+    next = meet_image(4600);
+    meet_config();
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_PENDING | BNG_STATUS_BUSY | BNG_STATUS_HALTED);
+
+    for (int trial = 0; trial < 2; trial++) begin
+      number = occasion_read();
+      meet_go(1, 1'b0, next, next.llr.size(), env.pvif.cycle + 2, 1'b1, detections);
+      cancel_newest();
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_PENDING, BNG_STATUS_PENDING);
+      if (trial == 0)
+        read_pair("ABORT", BNG_REG_CTRL, BNG_CTRL_ABORT, BNG_REG_STATUS, BNG_STATUS_PENDING, BNG_STATUS_PENDING, 0);
+      else
+        read_pair("ABORT", BNG_REG_CTRL, BNG_CTRL_ABORT, BNG_REG_OCCASION, BNG_OCCASION_MASK, number + 1,
+                  number + 1);
+      meet_wait("GO cancelled by ABORT");
+    end
+
+    read_pair("HALT", BNG_REG_CTRL, BNG_CTRL_HALT, BNG_REG_STATUS, BNG_STATUS_HALTED, 0, BNG_STATUS_HALTED);
+    read_pair("HALT cleared", BNG_REG_CTRL, 0, BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED, 0);
   endtask
 
 endclass

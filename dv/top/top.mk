@@ -28,7 +28,7 @@ TOP_RUNS          = $(TOP_TESTS) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SE
 # Register and counter tests run in both builds, and the scan build runs
 # them with its own tests in place of the ue occasion tests
 TOP_REG_TESTS  := reg_header reg_errors counters counter_clear irq_clear ring_race ctrl_race halt_pressure \
-                  go_race
+                  go_race ctrl_read
 TOP_SCAN_TESTS := scan_rnti scan_threshold scan_limit scan_noise scan_new_occasion scan_reset \
                   scan_reset_first
 ifeq ($(VARIANT),scan)
