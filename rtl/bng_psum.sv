@@ -10,7 +10,8 @@ module bng_psum
     localparam int unsigned ElemLog  = $clog2(LANE_ELEMS),
     localparam int unsigned ChunkW   = LOG_N_MAX - 1 - ElemLog,
     localparam int unsigned TopStage = LOG_N_MAX - 1,
-    localparam int unsigned SumBits  = (2 ** (TopStage + 1)) - 1
+    localparam int unsigned SumBits  = (2 ** (TopStage + 1)) - 1,
+    localparam int unsigned StageW   = $clog2(TopStage + 1)
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -47,10 +48,10 @@ module bng_psum
   // stage j-1, for every leaf_log < j <= s with bit j-1 of i clear. The xor
   // is taken flat, not level by level, to keep it short behind the broadcast
   // permutation.
-  logic [TopStage:0] above_leaf;
+  logic [TopStage:1] above_leaf;
 
   always_comb begin
-    for (int unsigned j = 0; j <= TopStage; j++) begin
+    for (int unsigned j = 1; j <= TopStage; j++) begin
       above_leaf[j] = (int'(leaf_log_i) < int'(j));
     end
   end
@@ -79,18 +80,27 @@ module bng_psum
 
     for (genvar s = 0; s <= TopStage; s++) begin : gen_stage
       logic [2**s-1:0] beta;
-      logic [2**s-1:0][s:0] terms;
+      logic [s:0][2**s-1:0] parts;
+
+      // Part 0 is the leaf, repeated. Part j holds stage j-1 in the low
+      // half of every 2^j-bit block and zeros in the high half.
+      if (2 ** s <= LEAF_INFO_MAX) begin : gen_leaf_short
+        assign parts[0] = leaf_bits[2**s-1:0];
+      end else begin : gen_leaf_long
+        assign parts[0] = {(2 ** s / LEAF_INFO_MAX) {leaf_bits}};
+      end
+
+      for (genvar j = 1; j <= s; j++) begin : gen_term
+        localparam int unsigned Half = 2 ** (j - 1);
+        localparam int unsigned Base = stage_base(j - 1);
+
+        assign parts[j] = above_leaf[j] ? {(2 ** (s - j)) {{Half{1'b0}}, inherited[Base+:Half]}} : '0;
+      end
 
       always_comb begin
-        for (int unsigned i = 0; i < 2 ** s; i++) begin
-          terms[i]    = '0;
-          terms[i][0] = leaf_bits[i%LEAF_INFO_MAX];
-          for (int unsigned j = 1; j <= s; j++) begin
-            if (((i >> (j - 1)) & 1) == 0) begin
-              terms[i][j] = above_leaf[j] & inherited[stage_base(j-1)+(i%(2**(j-1)))];
-            end
-          end
-          beta[i] = ^terms[i];
+        beta = '0;
+        for (int unsigned j = 0; j <= s; j++) begin
+          beta ^= parts[j];
         end
       end
 
@@ -110,19 +120,25 @@ module bng_psum
   // Read port
   // ==========================================================================
 
+  // Stages up to one chunk wide fill the low bits, wider stages are read a
+  // chunk at a time
   for (genvar k = 0; k < L; k++) begin : gen_read
-    always_comb begin
-      rd_o[k] = '0;
-      for (int unsigned j = 0; j <= TopStage; j++) begin
-        for (int unsigned c = 0; c < stage_chunks(j); c++) begin
-          for (int unsigned e = 0; e < LANE_ELEMS; e++) begin
-            if ((LANE_ELEMS * c + e < 2 ** j) && (int'(rd_stage_i) == j) && (int'(rd_chunk_i) == c)) begin
-              rd_o[k][e] = sum_q[k][stage_base(j)+LANE_ELEMS*c+e];
-            end
-          end
-        end
+    logic [TopStage:0][LANE_ELEMS-1:0] stage_word;
+
+    for (genvar j = 0; j <= TopStage; j++) begin : gen_stage_word
+      if (2 ** j <= LANE_ELEMS) begin : gen_narrow
+        assign stage_word[j] = (rd_chunk_i == '0) ? LANE_ELEMS'(sum_q[k][stage_base(j)+:2**j]) : '0;
+      end else begin : gen_wide
+        localparam int unsigned Chunks = stage_chunks(j);
+        logic [2**j-1:0] bits;
+
+        assign bits = sum_q[k][stage_base(j)+:2**j];
+        assign stage_word[j] = (int'(rd_chunk_i) < Chunks) ?
+            bits[LANE_ELEMS*rd_chunk_i[j-ElemLog-1:0]+:LANE_ELEMS] : '0;
       end
     end
+
+    assign rd_o[k] = (int'(rd_stage_i) <= TopStage) ? stage_word[rd_stage_i[StageW-1:0]] : '0;
   end
 
   // ==========================================================================
