@@ -4,7 +4,7 @@
 
 CC      ?= gcc
 CFLAGS  ?= -O2 -Wall -Wextra -std=gnu11 -ffp-contract=off
-BUILD   := build
+override BUILD := build
 SOURCES := bng_tables.c bng_chain.c bng_decoder.c bng_dpi.c bng_occ.c bng_occ_scan.c
 OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
 HEADERS := bng_model.h bng_tables.h bng_dpi.h bng_occ.h bng_occ_scan.h
