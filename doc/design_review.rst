@@ -310,7 +310,8 @@ through the RTL. Apart from the cases below they were found sound.
      - low
      - The row states the records taken by the access cycle. No test holds
        AWREADY low against HALT, which the test plan says.
-     - test-top ctrl_race (AWREADY high only)
+     - test-top ctrl_race (AWREADY high), halt_pressure (AWREADY and WREADY
+       held low, a stall in mid-burst)
    * - R19
      - The README and the coverage figures described the removed fallback
        and the lanes before the split.
@@ -318,3 +319,100 @@ through the RTL. Apart from the cases below they were found sound.
      - The README was brought up to date. The coverage figures are marked
        as measured before the leaf and lane changes.
      - document only
+
+5. Findings of the Verification Closure
+========================================
+
+The directed tests, proofs and layouts added for verification closure were
+written from the interface and algorithm documents. Writing and running them
+found the cases below. The partial-sum unit was rewritten in the same round
+for simulation speed. Its next-state logic was shown equal to the old unit by
+Yosys equiv_simple on every bit, its read port by a SAT miter, and test-core
+passed on it unchanged.
+
+.. list-table:: Findings of the verification closure
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R20
+     - With AWREADY held low, CNT_DECODES and CNT_DETECTIONS kept rising
+       after a HALT write, against the row that said no other record is
+       taken while HALT is set. The DMA still queues and counts results,
+       which the registers test relies on.
+     - medium
+     - The interface document now says that HALT stops new bursts only, and
+       that results and end records are still queued (four records) and
+       counted, written once HALT is cleared and lost at a reset.
+     - test-top halt_pressure, both builds
+   * - R21
+     - Section 3 said that a read directly after a GO or CTRL write returns
+       the old STATUS, OCCASION and GO_FULL, and the concurrent-request row
+       said it returns the new ones.
+     - low
+     - The row now agrees with section 3, which the RTL follows.
+     - test-top go_race
+   * - R22
+     - The interface document gave no outcome for an ABORT in the cycle a
+       decided occasion start takes effect. Only the unit document did.
+     - low
+     - A row gives it: the start stands, the replaced occasion ends
+       ABANDONED, and the new one ends ABORTED before its first job.
+     - test-top abort_at_start (cover point CoverAbortAtStart)
+   * - R23
+     - scan_rnti stopped on seeds 8, 9 and 11 because its own draw of a
+       round left no position where a codeword fits.
+     - low
+     - The round is drawn again, up to 20 times.
+     - test-top scan_rnti at ten seeds
+   * - R24
+     - The margin clamp at +32,767 was never reached. The margin of a valid
+       job is at most 127 x (N - p), where p is the first position of the
+       last leaf with a selection round, and p leaves at most 224 positions
+       over all 251,421 valid jobs, so no job reaches it.
+     - low
+     - None in the design. The clamp is driven directly at unit level.
+     - test-crc-clamp
+   * - R25
+     - Laid out alone, bng_dma misses 2,604 ps at the slow corner by
+       319.5 ps on the path from ring_rd_i through the unread count to
+       watermark_o, which passes through the unit inside the 20 percent of
+       the period its port budgets leave. The whole-block synthesis meets
+       timing on the same path.
+     - medium
+     - Not fixed. Registering the watermark level in bng_dma is proposed,
+       which makes IRQ_STATUS.WATERMARK follow one cycle later.
+     - make pnr UNIT=bng_dma (known issue)
+
+The corners that coverage and the earlier known issues left open are closed
+by the tests and proofs in the table below.
+
+.. list-table:: Open corners and the tests that close them
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner
+     - Test or proof
+   * - ue detection whose chosen path lies above a flagged path
+       (DetectionNegativeMargin)
+     - test-top neg_margin, three model frames named by seed
+   * - ABORT in the cycle a decided start takes effect (CoverAbortAtStart)
+     - test-top abort_at_start, the TLAST swept over 17 cycles
+   * - a first beat in the cycle a start is decided (CoverFirstBeatWins)
+     - test-top first_beat_start, the beat swept over 13 cycles
+   * - HALT while records wait under AWREADY and WREADY back-pressure, then
+       AXI_IDLE, a reset and traffic after it
+     - test-top halt_pressure, both builds
+   * - a scan occasion that never ends
+     - the occasion watchdog of the scan firmware model, in every scan test
+   * - survivors are the L smallest of 2L under the tie rule
+     - make formal list_sort, 16 rank lemmas and 8 survivor tasks, unbounded
+   * - the ue enumerator keeps the offer contract the ownership proof assumes
+     - make formal sched_enum, unbounded, under two scheduler rules that are
+       asserted in simulation only
+   * - a scan buffer held after a SCAN_LIMIT end stays owned
+     - make formal ownership/scan, unbounded
