@@ -130,11 +130,14 @@ An accepted GO or CTRL write reaches the scheduler one cycle after its access
 phase and shows in STATUS, OCCASION and STATUS.GO_FULL from the second cycle
 after it. A read in the transfer that directly follows the write therefore
 returns the values from before the write, and the transfer after that returns
-the new ones. A GO is judged against GO_FULL in its access phase, which comes
-at least two cycles after the access phase of the GO before it, so GO_FULL
-counts that GO, and two GO writes at the smallest APB spacing never admit a
-fifth cancelled end record. An occasion that starts after the GO, and the
-records and releases that follow, show in later cycles.
+the new ones. CTRL.HALT is the exception, because it is held in the register
+block and acts from the clock edge that ends its access phase, so CTRL.HALT and
+STATUS.HALTED show the write in the directly following transfer. A GO is judged
+against GO_FULL in its access phase, which comes at least two cycles after the
+access phase of the GO before it, so GO_FULL counts that GO, and two GO writes
+at the smallest APB spacing never admit a fifth cancelled end record. An
+occasion that starts after the GO, and the records and releases that follow,
+show in later cycles.
 
 The scan decode uses no RNTI and no candidate descriptor, so in the scan build
 the RNTI and CAND registers do not exist. Firmware that writes them in the scan
@@ -488,7 +491,9 @@ read of a register that changes during the      the value at the end of the setu
 transfer                                        returned
 GO or CTRL write and the next APB transfer      a read in the directly following transfer
                                                 returns STATUS, OCCASION and GO_FULL from
-                                                before the write, and the transfer after it
+                                                before the write (STATUS.HALTED excepted,
+                                                which follows CTRL.HALT at once), and the
+                                                transfer after it
                                                 returns them with the write's effect. A GO in
                                                 the directly following transfer is judged
                                                 against a GO_FULL that already counts the

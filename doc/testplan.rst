@@ -44,12 +44,16 @@ test-crc-lag            bng_crc alone under fast-leaf traffic against a referenc
                         resets in mid-decode, and all_flagged_o low after each
                         reset and decode start until the reference flags every
                         path
+test-crc-clamp          bng_crc final choice with metrics set to put the margin
+                        at and beyond +32,767 and -32,768, and random metrics and
+                        flags, against the rule of the algorithm document
+                        (section 11)
 test-ratrec             ingress and rate recovery against the model, ingress
                         error cases, reset with the source sending
 test-ratrec-cycles      every job within E/8 + 16 cycles
 test-top                top-level tests on the two-core ue build, listed in
-                        section 3, and the random occasion test on three more
-                        fixed seeds
+                        section 3, and the random occasion test on ten more
+                        fixed seeds (1 to 6 and 8 to 11)
 ======================  ===========================================================
 
 2.1 Register, Counter and Scan Tests
@@ -120,7 +124,8 @@ scan_rnti           codewords of random RNTIs at random positions, sizes,
                     masks, CCE_LLRS and CORESETs, recovered RNTIs and records.
                     A round whose drawn configuration leaves no position where
                     a codeword fits is drawn again, up to 20 times, and the
-                    test stops with an error if none fits
+                    test stops with an error if none fits. It runs at SEED
+                    and at the ten seeds of random
 scan_threshold      one codeword of margin m searched with SCAN_THRESHOLD at m,
                     m + 1, m - 1, 0 and 32,767
 scan_limit          135-CCE CORESET of 259 positions: SCAN_LIMIT, skipped
@@ -177,10 +182,10 @@ go_race             GO against the TLAST of its buffer's fill at offsets from
 ctrl_read           STATUS read in the transfer directly after a CTRL write
                     and in the transfer after that, for an ABORT that cancels
                     a waiting GO (PENDING) and for HALT set and cleared with
-                    the AXI master idle (HALTED). The first read must return
-                    the value from before the write, the second the new one.
-                    It fails on the present RTL, whose STATUS.HALTED already
-                    changes in the directly following read
+                    the AXI master idle (HALTED). After ABORT the first read
+                    must return the value from before the write and the
+                    second the new one. HALTED must show the write in both
+                    reads, because HALT is held in the register block
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
@@ -247,7 +252,7 @@ saturated           all-saturated stream LLRs
 payload_sizes       A = 12, 13, 139 and 140
 big_e               E above 2N at AL 16
 rm_boundary         both sides of the puncturing and shortening choice
-random              random occasions, at SEED and at seeds 1, 2 and 3
+random              random occasions, at SEED and at seeds 1 to 6 and 8 to 11
 stale_fill          GO before the first beat of its fill, and GO with REUSE
 abandon_idle        abandonment while rate recovery is idle
 all_invalid         an occasion with no valid job, then a fill of its buffer

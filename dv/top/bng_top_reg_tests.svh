@@ -2925,8 +2925,10 @@ class bng_top_reg_tests;
       meet_wait("GO cancelled by ABORT");
     end
 
-    read_pair("HALT", BNG_REG_CTRL, BNG_CTRL_HALT, BNG_REG_STATUS, BNG_STATUS_HALTED, 0, BNG_STATUS_HALTED);
-    read_pair("HALT cleared", BNG_REG_CTRL, 0, BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED, 0);
+    // HALT lives in the register block and shows in the very next read
+    read_pair("HALT", BNG_REG_CTRL, BNG_CTRL_HALT, BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED,
+              BNG_STATUS_HALTED);
+    read_pair("HALT cleared", BNG_REG_CTRL, 0, BNG_REG_STATUS, BNG_STATUS_HALTED, 0, 0);
   endtask
 
 endclass
