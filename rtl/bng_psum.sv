@@ -10,8 +10,7 @@ module bng_psum
     localparam int unsigned ElemLog  = $clog2(LANE_ELEMS),
     localparam int unsigned ChunkW   = LOG_N_MAX - 1 - ElemLog,
     localparam int unsigned TopStage = LOG_N_MAX - 1,
-    localparam int unsigned SumBits  = (2 ** (TopStage + 1)) - 1,
-    localparam int unsigned StageW   = $clog2(TopStage + 1)
+    localparam int unsigned SumBits  = (2 ** (TopStage + 1)) - 1
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -123,10 +122,13 @@ module bng_psum
   // Stages up to one chunk wide fill the low bits, wider stages are read a
   // chunk at a time
   for (genvar k = 0; k < L; k++) begin : gen_read
-    logic [TopStage:0][LANE_ELEMS-1:0] stage_word;
+    logic [2**LOG_N_W-1:0][LANE_ELEMS-1:0] stage_word;
 
-    for (genvar j = 0; j <= TopStage; j++) begin : gen_stage_word
-      if (2 ** j <= LANE_ELEMS) begin : gen_narrow
+    // Codes past the top stage read zero, so the select never leaves the array
+    for (genvar j = 0; j < 2 ** LOG_N_W; j++) begin : gen_stage_word
+      if (j > TopStage) begin : gen_none
+        assign stage_word[j] = '0;
+      end else if (2 ** j <= LANE_ELEMS) begin : gen_narrow
         assign stage_word[j] = (rd_chunk_i == '0) ? LANE_ELEMS'(sum_q[k][stage_base(j)+:2**j]) : '0;
       end else begin : gen_wide
         localparam int unsigned Chunks = stage_chunks(j);
@@ -138,7 +140,7 @@ module bng_psum
       end
     end
 
-    assign rd_o[k] = (int'(rd_stage_i) <= TopStage) ? stage_word[rd_stage_i[StageW-1:0]] : '0;
+    assign rd_o[k] = stage_word[rd_stage_i];
   end
 
   // ==========================================================================
