@@ -94,17 +94,19 @@ The table below lists the make targets. `VARIANT` selects the build (`ue` or
 |----------------------|---------------------------------------------------------------------------------|
 | `make lint`          | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on bng_top, both builds |
 | `make elab`          | Yosys elaboration of both builds, failing on a latch, loop, undriven or multiply driven net |
-| `make test`          | table, model, unit, core and top-level tests (ue), or the scan build's top-level tests (`VARIANT=scan`) |
+| `make test`          | table, model, unit, core and top-level tests (ue), or the scan build's top-level tests (`VARIANT=scan`), every model built with coverage |
 | `make model`         | builds `model/bng_model` and the model library for the testbenches              |
-| `make bler`          | accuracy runs, nine cases, five SNR points of 20,000 frames (outside CI)        |
+| `make bler`          | accuracy runs, nine cases, five SNR points of 20,000 frames, each RTL point saved as it ends (outside CI) |
 | `make far`           | 200,000 noise-only decodes against four RNTIs (outside CI)                      |
 | `make core-cycles`   | cycles per decode of the core at N = 512                                        |
 | `make test-top-latency` | occasion latency, four occasions of 48 N = 512 decodes on two cores          |
 | `make mutants`       | deliberate one-line faults applied to copies, each against its test             |
-| `make formal`        | SymbiYosys proofs of order, ownership and the leaf's rounds                     |
+| `make formal`        | SymbiYosys proofs of order, ownership, selection, combining and the leaf's rounds |
 | `make formal-faults` | planted faults that each proof must catch (outside CI)                          |
-| `make coverage`      | line, branch and cover-point coverage of every RTL test, both builds (outside CI) |
-| `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole ue build (outside CI) |
+| `make coverage`      | merges the coverage data of both builds' `make test` runs, line and branch per unit and every cover point |
+| `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole ue or scan build (outside CI) |
+| `make pnr UNIT=<module>` | the OpenROAD flow on one unit, both corners (outside CI)                     |
+| `make pnr-report`    | per-unit and per-corner layout figures from `syn/pnr_report`                     |
 | `make latency-table` | regenerates `doc/latency.rst` from the model                                    |
 | `make tables`        | regenerates `rtl/bng_crc_tables_pkg.sv` from `rtl/gen/gen_crc_tables.py`        |
 
@@ -117,21 +119,36 @@ The model is driven from the command line as, for example,
 
 CI runs `.ci/run`, which installs py3gpp and ccache and then runs `make lint`,
 `make elab`, `make formal`, `make test VARIANT=ue SEED=7`,
-`make test VARIANT=scan SEED=7` and `make mutants`. Every Verilator model is
-built once, through ccache, while lint, elaboration and the proofs run. The
-sub-targets of `make test`, the top-level runs and the core tests then run
-side by side, and the mutants run beside them on every core (`nproc`). A
-mutant copy takes every C++ file its line leaves unchanged from the cache,
-runs its tests one at a time up to the first error, and takes the unmutated
-result from `make test` on the same seed. A top-level occasion that writes no
-end record within 52,000 cycles of becoming the oldest open one fails its
-test. Lint waivers are in `rtl/lint.vlt` and `dv/common/dv.vlt`, each with its
-reason.
+`make test VARIANT=scan SEED=7`, `make coverage` and `make mutants`. Every
+Verilator model is built once, with coverage instrumentation and through
+ccache, while lint, elaboration and the proofs run, and every parallel step is
+sized from `nproc`. The sub-targets of `make test`, the top-level runs and the
+core tests then run side by side, and `make coverage` merges the data that
+both builds' runs wrote, so it needs no build of its own. A mutant copy takes
+every C++ file its line leaves unchanged from the cache, runs its tests one at
+a time up to the first error, and takes the unmutated result from `make test`
+on the same seed. A top-level occasion that writes no end record within 52,000
+cycles (ue) or 104,000 cycles (scan) of becoming the oldest open one fails its
+test. Lint waivers are in `rtl/lint.vlt` and `dv/common/dv.vlt`, and coverage
+exclusions in `dv/coverage/exclusions.tsv`, each with its reason.
 
 `make synth` synthesizes the whole ue build onto ASAP7 (RVT, slow corner) and
-times it at 2,604 ps, in about an hour here, and `make synth TOP=<module>`
-runs one unit. The implementation document gives the set-up, constraints and
-results.
+times it at 2,604 ps, in about an hour here, `make synth VARIANT=scan` does the
+same for the scan build, and `make synth TOP=<module>` runs one unit.
+`make pnr UNIT=<module>` lays out one unit with the stock OpenROAD flow from
+`syn/config.mk` and the synthesis SDC, timed at the slow (WC) and fast (BC)
+corners with a propagated clock, and takes about an hour for 10,000 cells
+here. The block is too large to lay out whole, so layout runs unit by unit.
+The implementation document gives the set-up, constraints and results.
+
+`make bler` and `make far` decode every RTL frame on the core testbench fed
+with the model's rate-recovered channel LLRs, because the top-level testbench
+is too slow for 900,000 decodes, and compare every decode bit for bit with the
+fixed-point model. Ingress saturation and rate recovery are checked against
+the model by `test-ratrec` and by every top-level occasion test. Each RTL
+point is split over `STATS_JOBS` processes and saved under
+`$(BUILD)/model/vectors` when it ends, so a run that is stopped continues from
+the saved points of the same sources.
 
 py3gpp provides CRC encoding, polar encoding, rate matching by repetition, the
 reliability sequence, the interleaver tables and an SC decoder. It has no rate
@@ -156,13 +173,19 @@ The figures below were measured in this tree by the make target named.
 | the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,272 / 8,184 cycles, target 13,000         |
 | 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,127 cycles, target 13,000             |
 | whole ue build, ASAP7 slow corner, before layout | `make synth`          | 1,446,092 cells (679,774 a core), worst setup slack +195.0 ps, no failing endpoint, worst hold slack +43.2 ps with an ideal clock |
-| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_psum and bng_list -1.0 ps, bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3) |
-| RTL against double model at 1% BLER, 2,000 RTL frames a point | `make bler RTL_FRAMES=2000` | -0.060 to 0.086 dB, every decode bit exact (run before the fast leaves, not the full count) |
-| RTL false alarms, 20,000 noise decodes at A = 140 and A = 40 | `make far RTL_FAR_FRAMES=20000` | 0 detections, every decode bit exact (run before the fast leaves) |
-| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open; M37 left the table when its line was removed and M39 was drawn in its place |
-| proofs of order, ownership, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 8 of 8 proved (k-induction or PDR, one cover run); the bng_list_sort proof does not finish and is left out |
-| planted faults against the proofs                | `make formal-faults`    | 19 of 19 caught                                             |
-| line and branch coverage of the RTL, SEED = 7    | `make coverage` steps   | 99.8% of lines, 99.7% of branches, 64 of 65 cover points, on the RTL before the leaf and lane changes |
+| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_psum and bng_list -1.0 ps (bng_psum before its rewrite for simulation speed), bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3) |
+| top-level latency test, SEED = 7, no coverage   | `make test-top-latency` | 6,770 cycles/s after the partial-sum rewrite against 2,300 before (both -O2); coverage instrumentation costs about 1.6 times that |
+| whole scan build, ASAP7 slow corner, before layout | `make synth VARIANT=scan` | 1,423,904 cells, worst setup slack +180.5 ps, no failing endpoint, worst hold slack +38.4 ps with an ideal clock, 45 minutes and 3.9 GB |
+| bng_ingress laid out, two CCE buffers of two fakeram7_2048x39 each | `make pnr UNIT=bng_ingress` | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 40.4% utilization, 0 DRC, 0 antenna |
+| bng_regs laid out                                | `make pnr UNIT=bng_regs` | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 46.1% utilization, 0 DRC, 0 antenna |
+| bng_dma laid out                                 | `make pnr UNIT=bng_dma` | not finished; after clock tree synthesis -319.5 ps at WC from ring_rd_i to watermark_o (known issues) |
+| RTL column of the accuracy run                   | `make bler`             | not finished in this tree: 4 of 45 points run at the full count when this was written (A = 40, E = 512 at -6.0, -5.5, -5.0 and -4.5 dB: 1,987, 665, 158 and 32 block errors in 20,000 frames), every decode bit exact against the fixed-point model, so no SNR figure yet; target 0.25 dB |
+| RTL column of the false-alarm run                | `make far`              | not finished in this tree; limit 2 detections in 200,000 decodes at each of A = 140 and A = 40 |
+| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 11 minutes |
+| proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 289 s |
+| planted faults against the proofs                | `make formal-faults`    | 32 of 32 caught; combine_minus_128 timed out once under load and was caught alone with its raised limit, and own_hold_not_owned was run alone after it was added |
+| line and branch coverage of the RTL, both builds, SEED = 7 | `make coverage` (in `.ci/run`) | 100.0% of lines and 99.7% of branches in total, every unit at or above 90% of both, 68 of 68 cover points |
+| CI on a clean clone with an empty HOME           | `.ci/run`               | PASS in 23.7 minutes on 6 processors (`taskset -c 2-7`), 20.8 minutes on 8 processors for the tree before the last bng_psum change, whose run failed elab and coverage on that unit; on 2 processors (`taskset -c 0,1`) see known issues; target 30 minutes here and 90 on 2 processors |
 
 ## 4 Known Issues
 
@@ -171,16 +194,17 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| No layout yet | `make pnr` is not written, so hold, reset recovery, clock skew and wire delay are untimed. `make synth` meets 2,604 ps before layout with +195.0 ps, but clock skew, wire delay and the buffering of nets that fan out across module ports are not in that figure. The scan build is not synthesized. |
+| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners. bng_dma, bng_list_sort, bng_sc_ctrl, bng_sc_lane_copy, bng_sched, bng_sc_lane_fg, bng_crc, bng_ratrec, bng_sc_order, bng_sc_reduce and bng_psum take about an hour each here and did not finish. bng_chanbuf (77,488 cells) is above the size that lays out here and has no sub-units, and the glue of bng_sc_leaf (42,180 cells), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
+| bng_dma watermark path | Laid out alone, bng_dma misses 2,604 ps at WC by 319.5 ps after clock tree synthesis on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. `make synth` of the whole block meets it. Registering the watermark level in bng_dma would fix it and delay IRQ_STATUS.WATERMARK by one cycle. |
+| Fast-corner cell arcs | OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the BC library are not found in the WC cells. How those arcs are timed at BC was not checked. The fakeram models have one corner only. |
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
-| RTL column of `make bler` and `make far` not rerun with the fast leaves | The full counts take about 3 h and 1 h 20 min here. The figures above are from the plain leaf set; `make test` checks the fast-leaf RTL bit for bit against the model on every decode. |
-| Coverage outside CI, one cover point missed | `make coverage` builds its own instrumented models of every testbench, which took about 45 minutes of builds here, so CI does not run it. Its figures were taken before the leaf's fallback was removed and the lanes were split, and were not rerun. DetectionNegativeMargin (a ue detection whose chosen path lies above a flagged path) was never hit, so `make coverage` fails. The margin clamp in bng_crc and the one-core configuration are not reached. |
-| Proofs not complete | The bng_list_sort proof (survivors are the L smallest of 2L) does not finish and runs in simulation only. The ownership proof replaces the ue enumerator with a stub bound by its offer contract and does not cover the scan build's hold. |
-| Scheduler start corners | No test was seen to reach an ABORT in the cycle a decided start takes effect (cover point CoverAbortAtStart) or a first beat in the deciding cycle (CoverFirstBeatWins) when they were counted; the ownership proof covers the second. |
-| HALT under AWREADY back-pressure | ctrl_race checks HALT against bursts with AWREADY high only. Records that the DMA took before HALT and writes later under back-pressure are specified but not tested. |
+| RTL column of `make bler` and `make far` not at the full count | A 200-frame core sweep alone ran 52 frames a second after the partial-sum rewrite, so the 900,000 accuracy frames and 400,000 false-alarm decodes take about 7 process-hours on an idle machine. They were started in this tree beside the other work and did not finish, and the figures of the earlier full runs were for an older RTL. Each finished point is saved, so a later run of the same sources continues from them. At A = 40, E = 512 and -5.0 dB the RTL column counted 158 block errors against the fixed-point model's 157 on the same frames, with 19,843 detections in both and every decode bit exact, so the testbench's block-error count differs from the model's on one frame. The cause was not found. |
+| Proofs not complete | The enumerator's contract proof (sched_enum) assumes two scheduler rules, that a start comes only while nothing issues or with a flush and that an occasion issuing with jobs left keeps issuing until flushed. They are asserted in every ue simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract is checked in simulation only. The four whole-set checks of the selection network (copied, distinct, ascending, others follow) follow from the proved rank lemmas and are too large for one solver call, so they run in simulation only. |
+| One-core configuration | The credit reset of an absent core in bng_sched_enum and bng_sched_scan is not reached (one branch each), because no test builds NumCores = 1. Both units stay above 90 percent. |
+| Untested concurrent requests | Of the interface document's concurrent-request rows, these have no test: an APB transfer in its access phase when reset is applied, a RING_SIZE write against an arriving result (RING_BASE is tested), a DISCARD of a buffer that is filling, a GO start in the cycle a job is handed to rate recovery (ABORT is tested), a first beat in the cycle a buffer is released (the ownership proof covers it) and a reset of the scan build while a buffer is held after SCAN_LIMIT. |
+| HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
-| Scan firmware without occasion watchdog | The ue firmware model fails a test when an occasion writes no end record within 52,000 cycles; the scan build's firmware model relies on each test's own waits and the simulation's cycle limit. |
-| CI time | `.ci/run` took 19 minutes 27 seconds on a clean clone here, with a synthesis run sharing the machine, against the aim of ten (`make mutants` 13 minutes of it). Coverage is not yet in it. |
+| CI time | On two processors (`taskset -c 0,1`, a statistics run and two layouts sharing the other six), lint, elab, `make formal` (27 minutes, one proof at a time), `make test` in both builds and `make coverage` passed within 43 minutes, and `make mutants` had not ended after @MIN@ minutes when this was written, so the 90-minute limit on two processors is not shown. Most of the time goes to the coverage-instrumented top-level builds and to the twelve top-level mutant copies, each of which rebuilds the top-level model. |
