@@ -394,14 +394,22 @@ Setup and hold are the worst slack in picoseconds with the extracted
 parasitics and a propagated clock, and TNS the total negative setup slack.
 DRC and antenna (Ant.) count the violations after detailed routing.
 
-================  ======  ======  ======  ====  ======  ===  =====  ===  ====
-Unit              Corner  Cells   Area    Util  Setup   TNS  Hold   DRC  Ant.
-================  ======  ======  ======  ====  ======  ===  =====  ===  ====
-bng_ingress       WC      1,736   13,834  40.4  +257.3  0    +56.7  0    0
-bng_ingress       BC      1,736   13,834  40.4  +402.2  0    +25.0  0    0
-bng_regs          WC      10,102  1,218   46.1  +141.8  0    +62.2  0    0
-bng_regs          BC      10,102  1,218   46.1  +349.8  0    +39.5  0    0
-================  ======  ======  ======  ====  ======  ===  =====  ===  ====
+================  ======  ======  ======  ====  ======  ======  =====  ====  ====
+Unit              Corner  Cells   Area    Util  Setup   TNS     Hold   DRC   Ant.
+================  ======  ======  ======  ====  ======  ======  =====  ====  ====
+bng_ingress       WC      1,736   13,834  40.4  +257.3  0       +56.7  0     0
+bng_ingress       BC      1,736   13,834  40.4  +402.2  0       +25.0  0     0
+bng_regs          WC      10,102  1,218   46.1  +141.8  0       +62.2  0     0
+bng_regs          BC      10,102  1,218   46.1  +349.8  0       +39.5  0     0
+bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1  0     0
+bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0  0     0
+================  ======  ======  ======  ====  ======  ======  =====  ====  ====
+
+bng_dma misses setup at WC on the path from ring_rd_i through the unread
+count and the watermark compare to watermark_o, a path from an input to an
+output that has 20 percent of the period inside the unit. Registering the
+watermark level in bng_dma is the proposed fix. It is not applied, because it
+delays IRQ_STATUS.WATERMARK by one cycle.
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
 layout took 62 minutes on a loaded machine, 52 of them in detailed routing,
@@ -423,11 +431,6 @@ are laid out one after the other with make pnr in the order given.
 Unit              State
 ================  =======================================================
 bng_list_sort     not run to the end, routing when this section was written
-bng_dma           not run to the end, routing when this section was
-                  written, and after clock tree synthesis missing setup by
-                  319.5 ps at WC from ring_rd_i through the unread count
-                  and the watermark compare to watermark_o, a path from an
-                  input to an output
 bng_sc_ctrl       not run, a first layout at 40 percent utilization was
                   stopped when the machine ran out of memory in detailed
                   routing

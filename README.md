@@ -178,7 +178,7 @@ The figures below were measured in this tree by the make target named.
 | whole scan build, ASAP7 slow corner, before layout | `make synth VARIANT=scan` | 1,423,904 cells, worst setup slack +180.5 ps, no failing endpoint, worst hold slack +38.4 ps with an ideal clock, 45 minutes and 3.9 GB |
 | bng_ingress laid out, two CCE buffers of two fakeram7_2048x39 each | `make pnr UNIT=bng_ingress` | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 40.4% utilization, 0 DRC, 0 antenna |
 | bng_regs laid out                                | `make pnr UNIT=bng_regs` | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 46.1% utilization, 0 DRC, 0 antenna |
-| bng_dma laid out                                 | `make pnr UNIT=bng_dma` | not finished; after clock tree synthesis -319.5 ps at WC from ring_rd_i to watermark_o (known issues) |
+| bng_dma laid out                                 | `make pnr UNIT=bng_dma` | WC setup -322.2 ps (TNS -340.1 ps) from ring_rd_i to watermark_o (known issues), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 43.7% utilization, 0 DRC, 0 antenna |
 | RTL column of the accuracy run                   | `make bler`             | not finished in this tree: 4 of 45 points run at the full count when this was written (A = 40, E = 512 at -6.0, -5.5, -5.0 and -4.5 dB: 1,987, 665, 158 and 32 block errors in 20,000 frames), every decode bit exact against the fixed-point model, so no SNR figure yet; target 0.25 dB |
 | RTL column of the false-alarm run                | `make far`              | not finished in this tree; limit 2 detections in 200,000 decodes at each of A = 140 and A = 40 |
 | mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 11 minutes |
@@ -194,8 +194,8 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners. bng_dma, bng_list_sort, bng_sc_ctrl, bng_sc_lane_copy, bng_sched, bng_sc_lane_fg, bng_crc, bng_ratrec, bng_sc_order, bng_sc_reduce and bng_psum take about an hour each here and did not finish. bng_chanbuf (77,488 cells) is above the size that lays out here and has no sub-units, and the glue of bng_sc_leaf (42,180 cells), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
-| bng_dma watermark path | Laid out alone, bng_dma misses 2,604 ps at WC by 319.5 ps after clock tree synthesis on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. `make synth` of the whole block meets it. Registering the watermark level in bng_dma would fix it and delay IRQ_STATUS.WATERMARK by one cycle. |
+| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which misses setup at WC (next row). bng_list_sort, bng_sc_ctrl, bng_sc_lane_copy, bng_sched, bng_sc_lane_fg, bng_crc, bng_ratrec, bng_sc_order, bng_sc_reduce and bng_psum take about an hour each here and did not finish. bng_chanbuf (77,488 cells) is above the size that lays out here and has no sub-units, and the glue of bng_sc_leaf (42,180 cells), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
+| bng_dma watermark path | Laid out alone, bng_dma misses 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. `make synth` of the whole block meets it. Registering the watermark level in bng_dma would fix it and delay IRQ_STATUS.WATERMARK by one cycle. |
 | Fast-corner cell arcs | OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the BC library are not found in the WC cells. How those arcs are timed at BC was not checked. The fakeram models have one corner only. |
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
