@@ -185,7 +185,7 @@ The figures below were measured in this tree by the make target named.
 | proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 289 s |
 | planted faults against the proofs                | `make formal-faults`    | 32 of 32 caught; combine_minus_128 timed out once under load and was caught alone with its raised limit, and own_hold_not_owned was run alone after it was added |
 | line and branch coverage of the RTL, both builds, SEED = 7 | `make coverage` (in `.ci/run`) | 100.0% of lines and 99.7% of branches in total, every unit at or above 90% of both, 68 of 68 cover points |
-| CI on a clean clone with an empty HOME           | `.ci/run`               | PASS in 23.7 minutes on 6 processors (`taskset -c 2-7`), 20.8 minutes on 8 processors for the tree before the last bng_psum change, whose run failed elab and coverage on that unit; on 2 processors (`taskset -c 0,1`) see known issues; target 30 minutes here and 90 on 2 processors |
+| CI on a clean clone with an empty HOME           | `.ci/run`               | PASS in 23.7 minutes on 6 processors (`taskset -c 2-7`) and in 63.0 minutes on 2 processors (`taskset -c 0,1`), run side by side with a statistics run and two layouts on the other cores; 20.8 minutes on 8 processors for the tree before the last bng_psum change, whose run failed elab and coverage on that unit; targets 30 minutes here and 90 on 2 processors |
 
 ## 4 Known Issues
 
@@ -207,4 +207,3 @@ a weakness found by a test or by reasoning.
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
-| CI time | On two processors (`taskset -c 0,1`, a statistics run and two layouts sharing the other six), lint, elab, `make formal` (27 minutes, one proof at a time), `make test` in both builds and `make coverage` passed within 43 minutes, and `make mutants` had not ended after @MIN@ minutes when this was written, so the 90-minute limit on two processors is not shown. Most of the time goes to the coverage-instrumented top-level builds and to the twelve top-level mutant copies, each of which rebuilds the top-level model. |
