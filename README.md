@@ -179,7 +179,7 @@ The figures below were measured in this tree by the make target named.
 | bng_ingress laid out, two CCE buffers of two fakeram7_2048x39 each | `make pnr UNIT=bng_ingress` | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 40.4% utilization, 0 DRC, 0 antenna |
 | bng_regs laid out                                | `make pnr UNIT=bng_regs` | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 46.1% utilization, 0 DRC, 0 antenna |
 | bng_dma laid out                                 | `make pnr UNIT=bng_dma` | WC setup -322.2 ps (TNS -340.1 ps) from ring_rd_i to watermark_o (known issues), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 43.7% utilization, 0 DRC, 0 antenna |
-| RTL column of the accuracy run                   | `make bler`             | not finished in this tree: 4 of 45 points run at the full count when this was written (A = 40, E = 512 at -6.0, -5.5, -5.0 and -4.5 dB: 1,987, 665, 158 and 32 block errors in 20,000 frames), every decode bit exact against the fixed-point model, so no SNR figure yet; target 0.25 dB |
+| RTL column of the accuracy run                   | `make bler`             | not finished in this tree: 2 of the 9 cases at the full count, every decode bit exact against the fixed-point model. SNR at 1% BLER for RTL, fixed-point and double models: A = 40, E = 512 at -5.082, -5.084 and -5.112 dB, a gap of 0.030 dB. A = 40, E = 1,024 at -8.064, -8.064 and -8.089 dB, a gap of 0.025 dB. Target 0.25 dB. The figures were taken from the saved RTL points with the run's own interpolation, because the run itself did not end |
 | RTL column of the false-alarm run                | `make far`              | not finished in this tree; limit 2 detections in 200,000 decodes at each of A = 140 and A = 40 |
 | mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 11 minutes |
 | proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 289 s |
