@@ -130,7 +130,12 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
     def saved_name(key):
         return os.path.join(work, "_".join(map(str, key)) + f"-{seed}-{rntis}.result")
 
-    def piece_done(key, future):
+    # A saved point also names the frames it encoded, so a shorter run is never
+    # taken for a longer one
+    def point_tag(encode_args):
+        return hashlib.sha256(" ".join([tag, *encode_args]).encode()).hexdigest()[:16]
+
+    def piece_done(key, saved_tag, future):
         if future.cancelled() or future.exception():
             return
         with lock:
@@ -140,7 +145,7 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
             pending[key] -= 1
             if pending[key] == 0:
                 with open(saved_name(key) + ".tmp", "w", encoding="utf-8") as file:
-                    file.write(" ".join([tag, *map(str, entry)]) + "\n")
+                    file.write(" ".join([saved_tag, *map(str, entry)]) + "\n")
                 os.replace(saved_name(key) + ".tmp", saved_name(key))
                 print(f"rtl point {' '.join(map(str, key))}: frames {entry[0]} block errors {entry[1]} "
                       f"detections {entry[2]} early {entry[3]}, {time.time() - start:.0f} s", flush=True)
@@ -151,7 +156,7 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
             if os.path.exists(saved_name(key)):
                 with open(saved_name(key), encoding="utf-8") as file:
                     saved_tag, *counts = file.read().split()
-                if saved_tag == tag and len(counts) == 4:
+                if saved_tag == point_tag(encode_args) and len(counts) == 4:
                     totals[key] = [int(value) for value in counts]
                     print(f"rtl point {' '.join(map(str, key))}: taken from {saved_name(key)}", flush=True)
                     continue
@@ -171,7 +176,7 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
             pending[key] = len(pieces)
             for piece in pieces:
                 future = pool.submit(run_core, core, piece, rntis, seed)
-                future.add_done_callback(functools.partial(piece_done, key))
+                future.add_done_callback(functools.partial(piece_done, key, point_tag(encode_args)))
                 futures.append((key, future))
 
         for _, future in futures:
