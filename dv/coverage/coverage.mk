@@ -26,7 +26,7 @@ COV_TESTS     = $(filter-out test-tables $(MODEL_TESTS),$(TESTS))
 # Runs of each test, one data file a run. A test not named here is one run.
 COV_RUNS_test-core      = $(CORE_TESTS)
 COV_RUNS_test-ratrec    = $(RATREC_TESTS)
-COV_RUNS_test-list-sort = tb_list_sort tb_list
+COV_RUNS_test-list-sort = $(LIST_BENCHES)
 COV_RUNS_test-top       = $(TOP_RUNS)
 cov_runs                = $(words $(or $(COV_RUNS_$(1)),$(1)))
 

@@ -13,6 +13,7 @@ LIST_DIR      := $(DV_DIR)/tb_list
 LIST_BIN      := $(LIST_DIR)/Vtb_list
 LIST_TB       := $(DV_COMMON) dv/list_sort/tb_list.sv
 
+LIST_BENCHES  := tb_list_sort tb_list
 LIST_RUN      := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 .PHONY: test-list-sort
@@ -34,7 +35,7 @@ $(LIST_BIN): $(LIST_TB) $(DV_RTL_DEPS) dv/common/dv.vlt dv/list_sort/list_sort.m
 # Both benches run, and either one failing fails the target
 test-list-sort: $(LIST_SORT_BIN) $(LIST_BIN)
 	@failed=0; \
-	for bench in tb_list_sort tb_list; do \
+	for bench in $(LIST_BENCHES); do \
 	  dir=$(DV_DIR)/$$bench; log=$$dir/test.log; \
 	  if $$dir/V$$bench $(LIST_RUN) $(SIM_ARGS) > $$log 2>&1 && grep -q "^$$bench: PASS" $$log; then \
 	    grep "^$$bench:" $$log; \
