@@ -84,9 +84,9 @@ def split_vectors(path, parts):
     return pieces
 
 
-def run_core(core, vectors, rntis, seed):
-    args = [core, "+test=vectors", f"+vectors={vectors}", f"+rntis={rntis}", "+verilator+rand+reset+2",
-            f"+verilator+seed+{seed}", f"+seed={seed}"]
+def run_core(core, vectors, table, seed):
+    args = [core, "+test=vectors", f"+vectors={vectors}", "+verilator+rand+reset+2",
+            f"+verilator+seed+{seed}", f"+seed={seed}", *([f"+rnti_table={table}"] if table else [])]
     result = subprocess.run(args, capture_output=True, text=True, check=False)
     log = result.stdout + result.stderr
     passed = re.search(r"^tb_core: PASS .* (\d+) early,", log, re.M)
@@ -114,21 +114,23 @@ def source_tag():
     return digest.hexdigest()[:16]
 
 
-def rtl_runs(model, core, seed, work, jobs, rntis, points):
+def rtl_runs(model, core, seed, work, jobs, table, points):
     """Totals [frames, block errors, detections, early] per key, and the wall time.
 
-    Each point's totals are saved in work as soon as its last piece ends, and a
-    later run of the same sources takes them from there, so a long run can be
-    stopped and continued.
+    The RTL decodes against the same RNTI table as the fixed model (table, or
+    the transmitted RNTI alone), so its totals must equal the fixed model's
+    on the same frames. Each point's totals are saved in work as soon as its
+    last piece ends and match, and a later run of the same sources takes them
+    from there, so a long run can be stopped and continued.
     """
     os.makedirs(work, exist_ok=True)
     tag = source_tag()
     start = time.time()
-    totals, pending, futures = {}, {}, []
+    totals, pending, futures, expected, mismatches = {}, {}, [], {}, []
     lock = threading.Lock()
 
     def saved_name(key):
-        return os.path.join(work, "_".join(map(str, key)) + f"-{seed}-{rntis}.result")
+        return os.path.join(work, "_".join(map(str, key)) + f"-{seed}-{table or 'one'}.result")
 
     # A saved point also names the frames it encoded, so a shorter run is never
     # taken for a longer one
@@ -143,7 +145,10 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
             for i, value in enumerate(future.result()):
                 entry[i] += value
             pending[key] -= 1
-            if pending[key] == 0:
+            if pending[key] == 0 and entry != expected[key]:
+                mismatches.append(f"rtl point {' '.join(map(str, key))}: RTL frames, block errors, detections "
+                                  f"and early ends {entry}, fixed model {expected[key]}")
+            elif pending[key] == 0:
                 with open(saved_name(key) + ".tmp", "w", encoding="utf-8") as file:
                     file.write(" ".join([saved_tag, *map(str, entry)]) + "\n")
                 os.replace(saved_name(key) + ".tmp", saved_name(key))
@@ -171,11 +176,11 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
                                      text=True, check=False)
             if encoded.returncode:
                 raise RuntimeError(f"encode {key}: {encoded.stderr.strip()}")
-            check(path)
+            expected[key] = check(path)
             pieces = split_vectors(path, jobs)
             pending[key] = len(pieces)
             for piece in pieces:
-                future = pool.submit(run_core, core, piece, rntis, seed)
+                future = pool.submit(run_core, core, piece, table, seed)
                 future.add_done_callback(functools.partial(piece_done, key, point_tag(encode_args)))
                 futures.append((key, future))
 
@@ -183,11 +188,19 @@ def rtl_runs(model, core, seed, work, jobs, rntis, points):
             future.result()
     finally:
         pool.shutdown(cancel_futures=True)
+    if mismatches:
+        raise RuntimeError("; ".join(mismatches))
     return totals, time.time() - start
 
 
 def check_frames(model, reference, names, options, path):
-    """Raise unless the vector file gives the last four counts of the model run."""
+    """Raise unless the vector file gives the last four counts of the model run.
+
+    Returns the fixed model's [frames, block errors, detections, early ends]
+    on the file, the totals the RTL must give. A block error is every frame
+    that is not detected with the transmitted RNTI and payload, which is every
+    frame of a noise-only file.
+    """
     expected = [int(value) for value in run(model, reference)[-1][-4:]]
     decodes = []
     for kind in ("--fixed", "--double"):
@@ -195,6 +208,10 @@ def check_frames(model, reference, names, options, path):
     seen = [int(counts[name]) for name in names for counts in decodes]
     if seen != expected:
         raise RuntimeError(f"{path} does not hold the frames of the model run: {seen} against {expected}")
+    fixed = {name: int(value) for name, value in decodes[0].items() if value.lstrip("-").isdigit()}
+    frames = fixed["frames"]
+    errors = frames if "noise_only" in fixed else fixed["frame_errors"]
+    return [frames, errors, frames - errors + fixed["false_detections"], fixed["early_terminations"]]
 
 
 # ----------------------------------------------------------------------------
@@ -238,7 +255,7 @@ def bler(model, cases, frames, seed, jobs, limit_gap, rtl=None):
             entry[i] += int(row[1 + i])
 
     if rtl:
-        rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "one", points)
+        rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "", points)
 
     failures = 0
     print(f"bler: {frames} frames per point on the models, seed {seed}, fixed point with fast leaves, "
@@ -346,16 +363,15 @@ def far(model, frames, seed, jobs, rtl=None):
             entry[i] += int(row[i])
 
     if rtl:
-        rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "four", points)
+        rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs,
+                                           FAR_RNTIS.replace("0x", "").lower(), points)
 
     failures = 0
     print(f"far: noise-only decodes against four RNTIs, Es/N0 {FAR_SNR_DB} dB, seed {seed}, "
           f"limit {limit} per case on the models")
     if rtl:
-        # The testbench draws RNTI slots 1 to 3 per frame
         print(f"far: {rtl.frames} decodes per case on the RTL, the first {rtl.frames} frames, limit "
-              f"{far_limit(rtl.frames)}, RNTI {FAR_RNTIS.split(',')[0]} in slot 0 and three other "
-              f"distinct RNTIs from the testbench")
+              f"{far_limit(rtl.frames)}, the model's four RNTIs")
     print(f"far: A    E    {'  RTL decodes  RTL det  RTL early' if rtl else ''}  decodes  fixed det  double det"
           f"  fixed early  double early  verdict")
     for (a, e), (count, fixed_det, double_det, fixed_early, double_early) in totals.items():

@@ -18,7 +18,8 @@ package bng_core_tb_pkg;
     RntiNone,       // no valid slot, transmitted RNTI held in an invalid one
     RntiDuplicate,  // transmitted RNTI valid in two slots
     RntiLast,       // transmitted RNTI only in slot 3, copies in invalid slots
-    RntiFour        // four distinct valid RNTIs, transmitted RNTI in slot 0
+    RntiFour,       // four distinct valid RNTIs, transmitted RNTI in slot 0
+    RntiGiven       // the valid RNTIs of given_table in its order, others invalid
   } rnti_kind_e;
 
   // Outcome a case must show whatever the model says
@@ -43,6 +44,9 @@ package bng_core_tb_pkg;
 
     // Transmitted RNTI of every new case when not negative
     static int forced_rnti = -1;
+
+    // Table of the RntiGiven kind, one to NUM_RNTI entries
+    static int given_table[$];
 
     int unsigned id;
     string group;
@@ -240,6 +244,15 @@ package bng_core_tb_pkg;
           end
           rntis.valid = '1;
         end
+        RntiGiven: begin
+          if (given_table.size() == 0 || given_table.size() > NUM_RNTI) begin
+            $fatal(1, "core_case: given RNTI table of %0d entries", given_table.size());
+          end
+          foreach (given_table[r]) begin
+            rntis.value[r] = RNTI_W'(given_table[r]);
+            rntis.valid[r] = 1'b1;
+          end
+        end
         default: $fatal(1, "core_case: unknown RNTI kind %0d", rnti_kind);
       endcase
 
@@ -378,8 +391,9 @@ package bng_core_tb_pkg;
       return "";
     endfunction
 
-    // Block error against the transmitted frame, for the sweep mode
+    // Block error against the transmitted frame, as the model counts it
     function bit block_error(core_result_t seen);
+      if ((flags & JobNoiseOnly) != 0) return 1;
       if (!seen.detected || int'(seen.rnti) != rnti_tx) return 1;
       for (int i = 0; i < a; i++) begin
         int sent = (sent_payload.size() > 0) ? int'(sent_payload[i]) : bng_dpi_job_payload_bit(

@@ -117,19 +117,19 @@ core-sweep: $(CORE_BIN)
 	@grep -q '^tb_core: PASS' $(SWEEP_LOG)
 	@grep '^sweep:' $(SWEEP_LOG)
 
-# Frames of a vector file from the model's encode command, with the same
-# transmitted RNTI. VECTOR_FRAMES limits the count, and VECTOR_RNTIS=four
-# loads four distinct valid RNTIs.
+# Frames of a vector file from the model's encode command, decoded against
+# the file's transmitted RNTI alone or against VECTOR_TABLE (up to four
+# 4-digit hex RNTIs joined by commas). VECTOR_FRAMES limits the count.
 VECTORS       ?=
 VECTOR_FRAMES ?= -1
-VECTOR_RNTIS  ?= one
+VECTOR_TABLE  ?=
 VECTOR_LOG    ?= $(CORE_DIR)/vectors-$(notdir $(VECTORS)).log
 
 .PHONY: core-vectors
 
 core-vectors: $(CORE_BIN)
 	@[ -n "$(VECTORS)" ] && [ -f "$(VECTORS)" ] || { echo "core-vectors: VECTORS=<file> not found" >&2; exit 1; }
-	@$(CORE_BIN) +test=vectors $(CORE_RUN) +vectors=$(VECTORS) +rntis=$(VECTOR_RNTIS) \
+	@$(CORE_BIN) +test=vectors $(CORE_RUN) +vectors=$(VECTORS) $(if $(VECTOR_TABLE),+rnti_table=$(VECTOR_TABLE)) \
 	  $(if $(filter -1,$(VECTOR_FRAMES)),,+frames=$(VECTOR_FRAMES)) $(SIM_ARGS) > $(VECTOR_LOG) 2>&1 || { tail -n 5 $(VECTOR_LOG); exit 1; }
 	@grep -q '^tb_core: PASS' $(VECTOR_LOG)
 	@grep '^vectors:' $(VECTOR_LOG)

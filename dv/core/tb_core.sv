@@ -1028,7 +1028,7 @@ module tb_core;
     int           a;
     int           e;
     int           frames;
-    rnti_kind_e   kind;
+    string        rnti_list;
 
     fd = $fopen(path, "rb");
     if (fd == 0) fail(null, $sformatf("cannot open vector file '%s'", path));
@@ -1042,11 +1042,26 @@ module tb_core;
     e                      = int'(header_word(header, 12));
     frames                 = int'(header_word(header, 24));
     frames                 = plusarg_int("frames", frames);
-    kind                   = (plusarg_string("rntis", "one") == "four") ? RntiFour : RntiOne;
     core_case::forced_rnti = int'(header_word(header, 16));
 
+    // The model's statistics runs decode with the transmitted RNTI alone, or
+    // with the false-alarm table, so the RTL column takes the same table
+    rnti_list              = plusarg_string("rnti_table", $sformatf("%04h", core_case::forced_rnti));
+    core_case::given_table.delete();
+    if ((rnti_list.len() + 1) % 5 != 0) begin
+      fail(null, $sformatf("+rnti_table=%s is not a list of 4-digit hex RNTIs", rnti_list));
+    end
+    for (int at = 0; at < rnti_list.len(); at += 5) begin
+      int value;
+      bit joined = (at + 4 >= rnti_list.len()) || (rnti_list[at+4] == ",");
+      if ($sscanf(rnti_list.substr(at, at + 3), "%h", value) != 1 || !joined) begin
+        fail(null, $sformatf("+rnti_table=%s is not a list of 4-digit hex RNTIs", rnti_list));
+      end
+      core_case::given_table.push_back(value);
+    end
+
     for (int f = 0; f < frames; f++) begin
-      core_case c = new("vectors", a, e, f, 0.0, int'(header_word(header, 20)), kind, ExpectAny);
+      core_case c = new("vectors", a, e, f, 0.0, int'(header_word(header, 20)), RntiGiven, ExpectAny);
       bit payload[$];
       int store[$];
 
