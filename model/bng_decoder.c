@@ -583,3 +583,21 @@ void bng_decode(const bng_code_t *code, const double *chan, const bng_dec_cfg_t 
     }
   }
 }
+
+// ----------------------------------------------------------------------------
+// Frame counts
+// ----------------------------------------------------------------------------
+
+// An early-terminated decode reports no detection, so it is a missed one
+int bng_count_frame(bng_counts_t *counts, int a, const bng_dec_result_t *result, const uint8_t *payload,
+                    int rnti, int noise_only) {
+  int correct = !noise_only && result->detected && result->rnti == (rnti & 0xFFFF) &&
+                memcmp(result->payload, payload, (size_t)a) == 0;
+
+  counts->frames++;
+  counts->block_errors += !correct;
+  counts->detections += result->detected;
+  counts->false_detections += result->detected && !correct;
+  counts->early_ends += result->early;
+  return correct;
+}

@@ -285,3 +285,48 @@ int bng_dpi_dec_leaf_size_max(void *handle, int kind) {
 }
 
 int bng_dpi_dec_crc_bits_ux(void *dec) { return as_dec(dec, "bng_dpi_dec_crc_bits_ux")->result.crc_bits_ux; }
+
+// ----------------------------------------------------------------------------
+// Frame counts
+// ----------------------------------------------------------------------------
+
+static bng_counts_t *as_counts(void *handle, const char *where) {
+  if (!handle) dpi_fail(where, "null counts handle", 0);
+  return (bng_counts_t *)handle;
+}
+
+void *bng_dpi_counts_new(void) {
+  bng_counts_t *counts = calloc(1, sizeof(bng_counts_t));
+  if (!counts) dpi_fail("bng_dpi_counts_new", "out of memory", 0);
+  return counts;
+}
+
+void bng_dpi_counts_free(void *counts) { free(counts); }
+
+void bng_dpi_counts_add(void *handle, int a, int noise_only, int rnti_tx, const uint32_t *sent, int detected,
+                        int early, int rnti, const uint32_t *seen) {
+  bng_counts_t *counts = as_counts(handle, "bng_dpi_counts_add");
+  if (a < 1 || a > BNG_A_MAX) dpi_fail("bng_dpi_counts_add", "A out of range", a);
+
+  bng_dec_result_t result;
+  uint8_t payload[BNG_A_MAX];
+  memset(&result, 0, sizeof(result));
+  result.detected = detected != 0;
+  result.early = early != 0;
+  result.rnti = rnti & 0xFFFF;
+  for (int i = 0; i < a; i++) {
+    payload[i] = (uint8_t)(sent[i / 32] >> (i % 32) & 1u);
+    result.payload[i] = (uint8_t)(seen[i / 32] >> (i % 32) & 1u);
+  }
+  bng_count_frame(counts, a, &result, payload, rnti_tx, noise_only != 0);
+}
+
+int bng_dpi_counts_frames(void *counts) { return as_counts(counts, "bng_dpi_counts_frames")->frames; }
+int bng_dpi_counts_block_errors(void *counts) {
+  return as_counts(counts, "bng_dpi_counts_block_errors")->block_errors;
+}
+int bng_dpi_counts_false_detections(void *counts) {
+  return as_counts(counts, "bng_dpi_counts_false_detections")->false_detections;
+}
+int bng_dpi_counts_detections(void *counts) { return as_counts(counts, "bng_dpi_counts_detections")->detections; }
+int bng_dpi_counts_early_ends(void *counts) { return as_counts(counts, "bng_dpi_counts_early_ends")->early_ends; }

@@ -5,6 +5,8 @@
 #ifndef BNG_DPI_H
 #define BNG_DPI_H
 
+#include <stdint.h>
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -98,6 +100,24 @@ int bng_dpi_dec_leaf_size_max(void *dec, int kind);
 // CRC bits where u and x differ on slot 0, the best path, at the end of
 // their leaf
 int bng_dpi_dec_crc_bits_ux(void *dec);
+
+// ----------------------------------------------------------------------------
+// Frame counts
+// ----------------------------------------------------------------------------
+
+// Counts of decode outcomes given by the caller, added by the model's own
+// counting of the statistics runs. Payload bit i is bit i % 32 of word
+// i / 32 of sent and seen, and bits at and above A are ignored.
+void *bng_dpi_counts_new(void);
+void  bng_dpi_counts_free(void *counts);
+void  bng_dpi_counts_add(void *counts, int a, int noise_only, int rnti_tx, const uint32_t *sent, int detected,
+                         int early, int rnti, const uint32_t *seen);
+
+int bng_dpi_counts_frames(void *counts);
+int bng_dpi_counts_block_errors(void *counts);
+int bng_dpi_counts_false_detections(void *counts);
+int bng_dpi_counts_detections(void *counts);
+int bng_dpi_counts_early_ends(void *counts);
 
 #ifdef __cplusplus
 }

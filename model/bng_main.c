@@ -166,12 +166,6 @@ static void decode_frame(const bng_code_t *code, const int8_t *stream, const dou
   bng_decode(code, chan, &cfg, result);
 }
 
-static int frame_correct(const bng_code_t *code, const bng_dec_result_t *result, const uint8_t *payload,
-                         int rnti) {
-  if (!result->detected || result->rnti != (rnti & 0xFFFF)) return 0;
-  return memcmp(result->payload, payload, (size_t)code->a) == 0;
-}
-
 static void setup_code(bng_code_t *code, int a, int e) {
   if (!bng_code_setup(code, a, e)) die("invalid job (A in 12..140, E in 1..2048, E >= A + 24)", NULL);
 }
@@ -297,7 +291,7 @@ static int cmd_decode(const options_t *opt) {
   int8_t stream[BNG_E_MAX];
   uint8_t raw[8 * BNG_E_MAX];
   double llr[BNG_E_MAX];
-  int errors = 0, false_detections = 0, early = 0;
+  bng_counts_t counts = {0};
   for (int f = 0; f < frames; f++) {
     if (fread(payload, 1, (size_t)code.a, file) != (size_t)code.a ||
         fread(stream, 1, (size_t)code.e, file) != (size_t)code.e ||
@@ -308,10 +302,8 @@ static int cmd_decode(const options_t *opt) {
 
     bng_dec_result_t result;
     decode_frame(&code, stream, llr, opt->fixed, &cfg, &result);
-    int correct = !(flags & BNG_JOB_NOISE_ONLY) && frame_correct(&code, &result, payload, rnti);
-    errors += !correct;
-    false_detections += result.detected && !correct;
-    early += result.early;
+    int correct = bng_count_frame(&counts, code.a, &result, payload, rnti,
+                                  (flags & BNG_JOB_NOISE_ONLY) != 0);
     if (dump) {
       fprintf(dump, "%d %d %d %d 0x%04x %.6g\n", f, result.detected, correct, result.early, result.rnti,
               result.margin);
@@ -326,11 +318,11 @@ static int cmd_decode(const options_t *opt) {
   if (flags & BNG_JOB_NOISE_ONLY) {
     printf("noise_only         1\n");
   } else {
-    printf("frame_errors       %d\n", errors);
-    printf("bler               %.6f\n", frames ? (double)errors / frames : 0.0);
+    printf("frame_errors       %d\n", counts.block_errors);
+    printf("bler               %.6f\n", frames ? (double)counts.block_errors / frames : 0.0);
   }
-  printf("false_detections   %d\n", false_detections);
-  printf("early_terminations %d\n", early);
+  printf("false_detections   %d\n", counts.false_detections);
+  printf("early_terminations %d\n", counts.early_ends);
   return 0;
 }
 
@@ -348,7 +340,7 @@ static int cmd_bler(const options_t *opt) {
 
   printf("# snr frames fixed_errors double_errors fixed_false double_false\n");
   for (int s = 0; s < opt->snr_count; s++) {
-    int errors[2] = {0, 0}, wrong[2] = {0, 0};
+    bng_counts_t counts[2] = {{0}, {0}};
     for (int f = opt->first; f < opt->first + opt->frames; f++) {
       uint8_t payload[BNG_A_MAX];
       double llr[BNG_E_MAX];
@@ -358,12 +350,11 @@ static int cmd_bler(const options_t *opt) {
       for (int m = 0; m < 2; m++) {
         bng_dec_result_t result;
         decode_frame(&code, stream, llr, m == 0, &cfg, &result);
-        int correct = frame_correct(&code, &result, payload, opt->rnti);
-        errors[m] += !correct;
-        wrong[m] += result.detected && !correct;
+        bng_count_frame(&counts[m], code.a, &result, payload, opt->rnti, 0);
       }
     }
-    printf("%.3f %d %d %d %d %d\n", opt->snr[s], opt->frames, errors[0], errors[1], wrong[0], wrong[1]);
+    printf("%.3f %d %d %d %d %d\n", opt->snr[s], opt->frames, counts[0].block_errors, counts[1].block_errors,
+           counts[0].false_detections, counts[1].false_detections);
     fflush(stdout);
   }
   return 0;
@@ -377,7 +368,7 @@ static int cmd_far(const options_t *opt) {
   cfg.rnti_valid = 0xF;
   double snr = opt->snr_count ? opt->snr[0] : 0.0;
 
-  int detections[2] = {0, 0}, early[2] = {0, 0};
+  bng_counts_t counts[2] = {{0}, {0}};
   for (int f = opt->first; f < opt->first + opt->frames; f++) {
     uint8_t payload[BNG_A_MAX];
     double llr[BNG_E_MAX];
@@ -386,12 +377,12 @@ static int cmd_far(const options_t *opt) {
     for (int m = 0; m < 2; m++) {
       bng_dec_result_t result;
       decode_frame(&code, stream, llr, m == 0, &cfg, &result);
-      detections[m] += result.detected;
-      early[m] += result.early;
+      bng_count_frame(&counts[m], code.a, &result, payload, 0, 1);
     }
   }
   printf("# frames fixed_detections double_detections fixed_early double_early\n");
-  printf("%d %d %d %d %d\n", opt->frames, detections[0], detections[1], early[0], early[1]);
+  printf("%d %d %d %d %d\n", opt->frames, counts[0].detections, counts[1].detections, counts[0].early_ends,
+         counts[1].early_ends);
   return 0;
 }
 

@@ -139,4 +139,21 @@ typedef struct {
 void bng_decode(const bng_code_t *code, const double *chan, const bng_dec_cfg_t *cfg,
                 bng_dec_result_t *result);
 
+// ----------------------------------------------------------------------------
+// Frame counts of the statistics runs
+// ----------------------------------------------------------------------------
+
+typedef struct {
+  int frames;
+  int block_errors;
+  int false_detections;
+  int detections;
+  int early_ends;
+} bng_counts_t;
+
+// Adds one decode of a frame sent with payload and rnti, and returns 1 when
+// the frame was decoded correctly. A noise-only frame is never correct.
+int bng_count_frame(bng_counts_t *counts, int a, const bng_dec_result_t *result, const uint8_t *payload,
+                    int rnti, int noise_only);
+
 #endif
