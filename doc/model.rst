@@ -45,10 +45,8 @@ chain        prints the encoding chain of the cases read from standard input
 latency      prints the decode cost table of ``doc/latency.rst``
 ===========  =================================================================
 
-The options are listed in the next table. A frame counts as correct when it is
-detected with the transmitted RNTI and payload. A false detection is a
-detection of a frame that is not correct, and every detection in a noise-only
-file is false.
+The options are listed in the next table. The decode, bler and far commands
+count frames by the rules of section 6.3.
 
 ======================  ============================================================
 Option                  Meaning
@@ -208,6 +206,15 @@ early end. Those rounds come from a second decode that ignores the early end,
 and they continue the first decode's trace exactly, because flags never change
 a selection.
 
+The frame-count functions give a testbench the model's own counting of
+section 6.3. ``bng_dpi_counts_new`` returns empty counts and
+``bng_dpi_counts_free`` frees them. ``bng_dpi_counts_add`` adds one decode
+outcome, given as A, noise-only flag, sent RNTI, sent payload, detected flag,
+early flag, seen RNTI and seen payload. Each payload is a ``bit [139:0]`` with
+a_i in bit i, and bits at and above A are ignored. ``bng_dpi_counts_frames``,
+``_block_errors``, ``_false_detections``, ``_detections`` and ``_early_ends``
+return the counts.
+
 6. Checks
 =========
 
@@ -221,7 +228,8 @@ are listed below with their run time on this machine.
 Target               Check                                                           Time
 ===================  ==============================================================  ====
 test-model-tables    model tables equal the RTL packages and their generator output  1 s
-test-dpi             Verilator testbench links the package and decodes one job       14 s
+test-dpi             Verilator testbench links the package, decodes and counts one   14 s
+                     job
 test-chain           C chain equals py3gpp for 4,035 (A, E) cases                    26 s
 test-noiseless       py3gpp vectors at every A and five E, fixed and double,         28 s
                      RNTI in slot 2, must all be detected
@@ -274,6 +282,34 @@ of the model are written by ``model/gen_tables.py`` from py3gpp, and the CRC
 tables by the same script from the generator polynomial. The chain check
 therefore does not test these three tables independently of py3gpp.
 test-model-tables compares them with the hand-written RTL packages.
+
+6.3 Frame Counts
+----------------
+
+A decoded frame is correct when it is detected with the transmitted RNTI and
+payload. Every other frame is a block error, and a block error with a
+detection is also a false detection. A noise-only frame carries no candidate,
+so it is a block error whatever the decode reports. An early-terminated decode
+reports no detection and counts as a missed one. The table below gives the
+counts that each outcome adds to.
+
+=======================================================  ===========  ===============  =========
+Outcome                                                  Block error  False detection  Detection
+=======================================================  ===========  ===============  =========
+detection with the transmitted RNTI and payload          no           no               yes
+no detection, or an early-terminated decode              yes          no               no
+detection with the transmitted RNTI and a wrong payload  yes          yes              yes
+detection with another RNTI of the table                 yes          yes              yes
+detection on a noise-only frame                          yes          yes              yes
+no detection on a noise-only frame                       yes          no               no
+=======================================================  ===========  ===============  =========
+
+The model counts every frame of the decode, bler and far commands in
+``bng_count_frame``, and the core testbench counts the RTL column of
+``make bler`` and ``make far`` in ``core_case::count``. Both runs fail unless
+the RTL column gives the fixed-point model's frames, block errors, detections
+and early ends on the same frames. The count test of test-core passes one
+outcome of each row through both functions (test plan, section 4).
 
 7. Results
 ==========

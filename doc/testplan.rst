@@ -34,9 +34,10 @@ test-scl                model against an independent Python decoder, every round
 test-peer               double model against py3gpp's SC decoder on a sample
 test-far-model          20,000 noise-only decodes at A = 140 and A = 40
 test-bler-short         fixed and double model agree on a short accuracy run
-test-dpi                the DPI library loads and decodes in Verilator
-test-core               core bit exact against the fixed-point model, nine tests
-                        listed in section 3
+test-dpi                the DPI library loads, decodes and counts in Verilator
+test-core               core bit exact against the fixed-point model, and the
+                        testbench's frame counts against the model's, ten tests
+                        listed in section 4
 test-list-sort          selection network against a reference selection, ties,
                         flagged paths competing
 test-crc-lag            bng_crc alone under fast-leaf traffic against a reference
@@ -357,6 +358,13 @@ b2b        back-to-back jobs of different A and N with results held back, so
            loaded
 reset      resets while loading, decoding and offering a result, and a load
            in the first cycle after reset
+count      no decode. Each line of ``dv/tests/cases/frame_counts.txt`` is one
+           decode outcome, and the lines cover every row of the frame-count
+           table of the model document (section 6.3). Each is counted by
+           core_case::count and by the model's bng_count_frame over DPI, must
+           add the block error, false detection and detection written on the
+           line in both, and leaves the two sets of counts equal. Seen payload
+           bits at and above A differ from the sent ones
 =========  ===================================================================
 
 After the model's last round of a decode that the model ended early, the core

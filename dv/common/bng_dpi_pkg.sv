@@ -155,4 +155,31 @@ package bng_dpi_pkg;
   );
   import "DPI-C" function int bng_dpi_dec_crc_bits_ux(input chandle dec);
 
+  // --------------------------------------------------------------------------
+  // Frame counts
+  // --------------------------------------------------------------------------
+
+  // Payload width of bng_dpi_counts_add, BNG_A_MAX of the model
+  localparam int DpiPayloadMax = 140;
+
+  import "DPI-C" function chandle bng_dpi_counts_new();
+  import "DPI-C" function void bng_dpi_counts_free(input chandle counts);
+  import "DPI-C" function void bng_dpi_counts_add(
+    input chandle                     counts,
+    input int                         a,
+    input int                         noise_only,
+    input int                         rnti_tx,
+    input bit     [DpiPayloadMax-1:0] sent,
+    input int                         detected,
+    input int                         early,
+    input int                         rnti,
+    input bit     [DpiPayloadMax-1:0] seen
+  );
+
+  import "DPI-C" function int bng_dpi_counts_frames(input chandle counts);
+  import "DPI-C" function int bng_dpi_counts_block_errors(input chandle counts);
+  import "DPI-C" function int bng_dpi_counts_false_detections(input chandle counts);
+  import "DPI-C" function int bng_dpi_counts_detections(input chandle counts);
+  import "DPI-C" function int bng_dpi_counts_early_ends(input chandle counts);
+
 endpackage

@@ -31,6 +31,18 @@ package bng_core_tb_pkg;
   } expect_e;
 
   // ==========================================================================
+  // Frame counts of the statistics runs
+  // ==========================================================================
+
+  typedef struct packed {
+    int frames;
+    int block_errors;
+    int false_detections;
+    int detections;
+    int early_ends;
+  } frame_counts_t;
+
+  // ==========================================================================
   // One decode job
   // ==========================================================================
 
@@ -402,6 +414,15 @@ package bng_core_tb_pkg;
         if (int'(seen.payload[i]) != sent) return 1;
       end
       return 0;
+    endfunction
+
+    function void count(core_result_t seen, inout frame_counts_t counts);
+      bit error = block_error(seen);
+      counts.frames++;
+      counts.block_errors += int'(error);
+      counts.false_detections += int'(seen.detected && error);
+      counts.detections += int'(seen.detected);
+      counts.early_ends += int'(seen.early);
     endfunction
 
   endclass

@@ -35,7 +35,7 @@ CORE_TB       := dv/common/bng_dpi_pkg.sv $(DV_COMMON) dv/core/bng_core_tb_pkg.s
 # Tests run by make test-core, each on CORE_SEED, CORE_JOBS at a time.
 # CORE_STOP_ON_FAIL starts no test after the first failure, as the mutant
 # runs do.
-CORE_TESTS        := random corners noiseless early leaves dr4 lag b2b reset
+CORE_TESTS        := random corners noiseless early leaves dr4 lag b2b reset count
 CORE_SEED         ?= $(SEED)
 CORE_RUN          := +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED) +seed=$(CORE_SEED)
 CORE_JOBS         ?= $(shell nproc)

@@ -70,56 +70,56 @@ module tb_core;
   // Settings
   // ==========================================================================
 
-  string    test_name;
-  int       seed;
-  int       watchdog_limit;
-  int       job_count;
-  int       ready_percent;
-  int       stall_percent;
-  int       stall_max;
-  int       gap_percent;
-  int       gap_max;
-  bit       idle_noise;
-  bng_rng   rng;
-  bng_rng   traffic;
+  string         test_name;
+  int            seed;
+  int            watchdog_limit;
+  int            job_count;
+  int            ready_percent;
+  int            stall_percent;
+  int            stall_max;
+  int            gap_percent;
+  int            gap_max;
+  bit            idle_noise;
+  bng_rng        rng;
+  bng_rng        traffic;
 
   // ==========================================================================
   // Scoreboard state
   // ==========================================================================
 
-  core_case load_queue             [$];
-  core_case pending                [$];
-  core_case trace_queue            [$];
+  core_case      load_queue             [$];
+  core_case      pending                [$];
+  core_case      trace_queue            [$];
 
-  longint   cycle;
-  longint   last_accept_cycle;
-  int       credits;
-  int       submitted;
-  int       checked;
-  int       detections;
-  int       early_ends;
-  longint   rounds_checked;
-  bit       started;
+  longint        cycle;
+  longint        last_accept_cycle;
+  int            credits;
+  int            submitted;
+  int            checked;
+  longint        rounds_checked;
+  bit            started;
 
   // Rounds a lagging CRC check lets through after an early end
-  int       lag_decodes;
-  int       lag_rounds_seen;
-  int       lag_rounds_most;
+  int            lag_decodes;
+  int            lag_rounds_seen;
+  int            lag_rounds_most;
 
-  int       ready_stall;
-  int       most_outstanding;
-  int       block_errors;
+  int            ready_stall;
+  int            most_outstanding;
+
+  // Counted as the statistics runs count them
+  frame_counts_t counts;
 
   // Reset requests, served by the loader
-  int       reset_cycles_requested;
-  int       resets;
-  int       dropped;
-  bit       loading;
-  int       loads_after_reset;
+  int            reset_cycles_requested;
+  int            resets;
+  int            dropped;
+  bit            loading;
+  int            loads_after_reset;
 
   // Busy edges for the cycle table
-  longint   busy_rise_cycle;
-  longint   busy_fall_cycle;
+  longint        busy_rise_cycle;
+  longint        busy_fall_cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -333,9 +333,7 @@ module tb_core;
 
   task automatic accept(core_case c);
     checked++;
-    if (result.detected) detections++;
-    if (result.early) early_ends++;
-    if ((test_name == "sweep" || test_name == "vectors") && c.block_error(result)) block_errors++;
+    c.count(result, counts);
     last_accept_cycle = cycle;
     void'(pending.pop_front());
     c.dispose();
@@ -1005,7 +1003,7 @@ module tb_core;
     drain();
     $display(
         "sweep: A=%0d E=%0d snr=%.2f flags=%0d rntis=%s frames=%0d block_errors=%0d detections=%0d",
-        a, e, snr, flags, table_kind, frames, block_errors, detections);
+        a, e, snr, flags, table_kind, frames, counts.block_errors, counts.detections);
   endtask
 
   // Frames of a vector file written by the model's encode command. The file
@@ -1038,15 +1036,15 @@ module tb_core;
     end
     if (header_word(header, 4) != 1) fail(null, "unsupported vector file version");
 
-    a                      = int'(header_word(header, 8));
-    e                      = int'(header_word(header, 12));
-    frames                 = int'(header_word(header, 24));
-    frames                 = plusarg_int("frames", frames);
+    a = int'(header_word(header, 8));
+    e = int'(header_word(header, 12));
+    frames = int'(header_word(header, 24));
+    frames = plusarg_int("frames", frames);
     core_case::forced_rnti = int'(header_word(header, 16));
 
     // The model's statistics runs decode with the transmitted RNTI alone, or
     // with the false-alarm table, so the RTL column takes the same table
-    rnti_list              = plusarg_string("rnti_table", $sformatf("%04h", core_case::forced_rnti));
+    rnti_list = plusarg_string("rnti_table", $sformatf("%04h", core_case::forced_rnti));
     core_case::given_table.delete();
     if ((rnti_list.len() + 1) % 5 != 0) begin
       fail(null, $sformatf("+rnti_table=%s is not a list of 4-digit hex RNTIs", rnti_list));
@@ -1061,7 +1059,9 @@ module tb_core;
     end
 
     for (int f = 0; f < frames; f++) begin
-      core_case c = new("vectors", a, e, f, 0.0, int'(header_word(header, 20)), RntiGiven, ExpectAny);
+      core_case c = new(
+          "vectors", a, e, f, 0.0, int'(header_word(header, 20)), RntiGiven, ExpectAny
+      );
       bit payload[$];
       int store[$];
 
@@ -1084,7 +1084,199 @@ module tb_core;
     $fclose(fd);
     drain();
     $display("vectors: file=%s A=%0d E=%0d frames=%0d block_errors=%0d detections=%0d", path, a, e,
-             frames, block_errors, detections);
+             frames, counts.block_errors, counts.detections);
+  endtask
+
+  // ==========================================================================
+  // Frame counts against the model's
+  // ==========================================================================
+
+  function automatic frame_counts_t model_counts(chandle handle);
+    frame_counts_t value;
+    value.frames           = bng_dpi_counts_frames(handle);
+    value.block_errors     = bng_dpi_counts_block_errors(handle);
+    value.false_detections = bng_dpi_counts_false_detections(handle);
+    value.detections       = bng_dpi_counts_detections(handle);
+    value.early_ends       = bng_dpi_counts_early_ends(handle);
+    return value;
+  endfunction
+
+  function automatic string counts_text(frame_counts_t value);
+    return $sformatf(
+        "%0d frames, %0d block errors, %0d false detections, %0d detections, %0d early",
+        value.frames,
+        value.block_errors,
+        value.false_detections,
+        value.detections,
+        value.early_ends
+    );
+  endfunction
+
+  // Payload bits a_0 first, one character each
+  function automatic bit parse_bits(string text, int a, output bit [DpiPayloadMax-1:0] bits);
+    bits = '0;
+    if (text.len() != a) return 0;
+    for (int i = 0; i < a; i++) begin
+      if (text[i] != "0" && text[i] != "1") return 0;
+      bits[i] = text[i] == "1";
+    end
+    return 1;
+  endfunction
+
+  // Block error, false detection and detection added by one outcome. Frames
+  // and early ends are compared in the totals.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic string added_text(frame_counts_t later, frame_counts_t earlier);
+    return $sformatf(
+        "%0d %0d %0d",
+        later.block_errors - earlier.block_errors,
+        later.false_detections - earlier.false_detections,
+        later.detections - earlier.detections
+    );
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Each line of the case file is one decode outcome and the block error,
+  // false detection and detection it must add. It is counted by
+  // core_case::count and by the model's counting code, and no decode runs.
+  task automatic run_count();
+    string         path = plusarg_string("cases", "dv/tests/cases/frame_counts.txt");
+    int            fd;
+    int            line_number;
+    chandle        model;
+    frame_counts_t model_before;
+    frame_counts_t model_after;
+    frame_counts_t bench_before;
+
+    if (DpiPayloadMax != int'(A_MAX)) fail(null, "DPI payload width differs from A_MAX");
+    fd = $fopen(path, "r");
+    if (fd == 0) fail(null, $sformatf("cannot open case file '%s'", path));
+    model = bng_dpi_counts_new();
+    counts = '0;
+    line_number = 0;
+
+    forever begin
+      string                            line;
+      string                            where;
+      string                            outcome;
+      string                            sent_payload_text;
+      string                            seen_payload_text;
+      string                            expected;
+      int                               fields;
+      int                               a;
+      int                               noise_only;
+      int                               rnti_tx;
+      int                               detected;
+      int                               early;
+      int                               rnti;
+      int                               expect_error;
+      int                               expect_false;
+      int                               expect_detection;
+      bit                               valid;
+      bit           [DpiPayloadMax-1:0] sent;
+      bit           [DpiPayloadMax-1:0] seen_bits;
+      core_result_t                     seen;
+      core_case                         c;
+
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      where = $sformatf("%s line %0d", path, line_number);
+      if ($sscanf(line, "%s", outcome) != 1 || outcome[0] == "#") continue;
+
+      // Outcome and its expected counts
+      fields = $sscanf(
+          line,
+          "%s %d %d %h %s %d %d %h %s %d %d %d",
+          outcome,
+          a,
+          noise_only,
+          rnti_tx,
+          sent_payload_text,
+          detected,
+          early,
+          rnti,
+          seen_payload_text,
+          expect_error,
+          expect_false,
+          expect_detection
+      );
+      if (fields != 12) fail(null, $sformatf("%s: %0d fields, 12 expected", where, fields));
+      valid = a >= 1 && a <= int'(A_MAX);
+      valid &= parse_bits(sent_payload_text, a, sent);
+      valid &= parse_bits(seen_payload_text, a, seen_bits);
+      if (!valid) fail(null, $sformatf("%s: A or a payload is not valid", where));
+      expected = $sformatf("%0d %0d %0d", expect_error, expect_false, expect_detection);
+
+      // Seen bits at and above A differ from the sent ones and must not count
+      for (int i = a; i < DpiPayloadMax; i++) seen_bits[i] = 1'b1;
+
+      // Case and result as the RTL column builds them
+      c = new(
+          "count",
+          a,
+          0,
+          line_number,
+          0.0,
+          (noise_only != 0) ? JobNoiseOnly : 0,
+          RntiGiven,
+          ExpectAny
+      );
+      c.rnti_tx = rnti_tx;
+      for (int i = 0; i < a; i++) c.sent_payload.push_back(sent[i]);
+      seen          = '0;
+      seen.detected = detected != 0;
+      seen.early    = early != 0;
+      seen.rnti     = RNTI_W'(rnti);
+      seen.payload  = A_MAX'(seen_bits);
+
+      // Both counters
+      model_before  = model_counts(model);
+      bench_before  = counts;
+      c.count(seen, counts);
+      bng_dpi_counts_add(model, a, noise_only, rnti_tx, sent, detected, early, rnti, seen_bits);
+      model_after = model_counts(model);
+
+      if (added_text(counts, bench_before) != expected) begin
+        fail(null, $sformatf(
+             "%s: %s adds %s in the testbench, %s expected",
+             where,
+             outcome,
+             added_text(
+                 counts, bench_before
+             ),
+             expected
+             ));
+      end
+      if (added_text(model_after, model_before) != expected) begin
+        fail(null, $sformatf(
+             "%s: %s adds %s in the model, %s expected",
+             where,
+             outcome,
+             added_text(
+                 model_after, model_before
+             ),
+             expected
+             ));
+      end
+      if (model_after != counts) begin
+        fail(null, $sformatf(
+             "%s: testbench counts %s, model counts %s",
+             where,
+             counts_text(
+                 counts
+             ),
+             counts_text(
+                 model_after
+             )
+             ));
+      end
+      $display("count: %-16s adds %s", outcome, expected);
+    end
+
+    $fclose(fd);
+    bng_dpi_counts_free(model);
+    if (counts.frames == 0) fail(null, $sformatf("%s holds no outcome", path));
+    $display("count: testbench and model both give %s", counts_text(counts));
   endtask
 
   // ==========================================================================
@@ -1162,19 +1354,26 @@ module tb_core;
         idle_noise    = 1'b0;
         run_vectors();
       end
+      "count":     run_count();
       default:     fail(null, $sformatf("unknown test %s", test_name));
     endcase
 
-    drain();
-    if (submitted == 0 || checked + dropped != submitted) begin
-      fail(null, $sformatf(
-           "%0d decodes submitted, %0d checked, %0d dropped by reset", submitted, checked, dropped
-           ));
+    // The count test runs no decode, so the decode checks do not apply
+    if (test_name == "count") begin
+      $display("tb_core: PASS test count seed %0d: %0d outcomes, counts equal to the model's",
+               seed, counts.frames);
+    end else begin
+      drain();
+      if (submitted == 0 || checked + dropped != submitted) begin
+        fail(null, $sformatf(
+             "%0d decodes submitted, %0d checked, %0d dropped by reset", submitted, checked, dropped
+             ));
+      end
+      if (rounds_checked == 0) fail(null, "no selection round was compared");
+      $display(
+          "tb_core: PASS test %s seed %0d: %0d decodes, %0d detections, %0d early, %0d rounds, %0d dropped by reset",
+          test_name, seed, checked, counts.detections, counts.early_ends, rounds_checked, dropped);
     end
-    if (rounds_checked == 0) fail(null, "no selection round was compared");
-    $display(
-        "tb_core: PASS test %s seed %0d: %0d decodes, %0d detections, %0d early, %0d rounds, %0d dropped by reset",
-        test_name, seed, checked, detections, early_ends, rounds_checked, dropped);
     $finish;
   end
 

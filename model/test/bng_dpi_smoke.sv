@@ -10,6 +10,9 @@ module bng_dpi_smoke;
     chandle job;
     chandle dec;
     chandle copy;
+    chandle counts;
+    bit [DpiPayloadMax-1:0] sent;
+    bit [DpiPayloadMax-1:0] seen;
     int errors;
     int mismatches;
 
@@ -33,6 +36,20 @@ module bng_dpi_smoke;
     if (bng_dpi_dec_round_active(dec, 54) != 8 || bng_dpi_dec_round_metric(dec, 54, 0) != 0)
       errors++;
     if (bng_dpi_dec_leaves_kind(dec, 2) != 10 || bng_dpi_dec_leaves_kind(dec, 4) != 8) errors++;
+
+    // The noiseless decode counts as correct
+    counts = bng_dpi_counts_new();
+    sent   = '0;
+    seen   = '0;
+    for (int i = 0; i < 40; i++) begin
+      sent[i] = bng_dpi_job_payload_bit(job, i) != 0;
+      seen[i] = bng_dpi_dec_payload_bit(dec, i) != 0;
+    end
+    bng_dpi_counts_add(counts, 40, 0, 'h4601, sent, 1, 0, bng_dpi_dec_rnti(dec), seen);
+    if (bng_dpi_counts_frames(counts) != 1 || bng_dpi_counts_block_errors(counts) != 0) errors++;
+    if (bng_dpi_counts_detections(counts) != 1 || bng_dpi_counts_false_detections(counts) != 0)
+      errors++;
+    bng_dpi_counts_free(counts);
 
     // Stored LLRs pushed back through an empty job give the same channel LLRs
     copy = bng_dpi_job_empty(40, 1024);
