@@ -190,7 +190,7 @@ The fields of each register are listed below. A field not listed is reserved.
 Register            Bits     Type  Field
 ==================  =======  ====  ============================================
 BUILD               0        RO    build, 0 ue, 1 scan
-BUILD               3:1      RO    cores present (1 or 2)
+BUILD               3:1      RO    decoder cores, 2
 BUILD               31:16    RO    version, 0x0100
 CTRL                0        W1S   ABORT: abandon the running occasion and
                                    cancel a pending GO

@@ -216,9 +216,9 @@ judges the queue by the counters, which the DMA adds when it takes a result.
 3. Top-Level Tests
 ==================
 
-Every top-level test runs on bng_top with NumCores = 2, with random gaps in
-the stream, random back-pressure on the AXI port and an interrupt-driven
-firmware model that drains the ring. The firmware model checks every record against the occasion
+Every top-level test runs on bng_top with random gaps in the stream, random
+back-pressure on the AXI port and an interrupt-driven firmware model that
+drains the ring. The firmware model checks every record against the occasion
 model, which enumerates, merges and validates the jobs of the shadowed set and
 decodes each one with the fixed-point model.
 
@@ -609,9 +609,10 @@ bng_top.sv                  13 / 13 (100.0%)       2 / 2 (100.0%)
 Total                       2436 / 2436 (100.0%)   680 / 682 (99.7%)
 ==========================  =====================  =====================
 
-The two branches left uncovered are the credit reset of an absent core in
-bng_sched_enum and bng_sched_scan (``core < NumCores`` false). No test runs
-the one-core configuration (NumCores = 1), so they stay in the figures. All
+The two branches left uncovered were the credit reset of an absent core in
+bng_sched_enum and bng_sched_scan, which served a one-core configuration that
+no test built. The block now has exactly two cores and both branches are gone,
+but make coverage has not been run since, so the table still counts them. All
 68 cover points are hit. The rarest are ShortFill, GoRefused, DecodeError,
 ResetMidBurst and CoverFirstBeatWins, hit once each, and DuplicateRnti,
 DetectionInSlot3, BothCoresFinishTogether, ResetMidFill and CoverGoAtStart,

@@ -8,19 +8,18 @@ module bng_dma
   import bng_pkg::*;
 #(
     parameter build_e      Build          = BUILD_UE,
-    parameter int unsigned NumCores       = 1,
     parameter int unsigned MaxOutstanding = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Core results and scheduler end records
-    input  logic         [NumCores-1:0] result_valid_i,
-    input  core_result_t [NumCores-1:0] result_i,
-    output logic         [NumCores-1:0] result_ready_o,
-    input  logic                        end_valid_i,
-    input  end_info_t                   end_i,
-    output logic                        end_ready_o,
+    input  logic         [NUM_CORES-1:0] result_valid_i,
+    input  core_result_t [NUM_CORES-1:0] result_i,
+    output logic         [NUM_CORES-1:0] result_ready_o,
+    input  logic                         end_valid_i,
+    input  end_info_t                    end_i,
+    output logic                         end_ready_o,
 
     // Register file
     input  logic       [AXI_ADDR_W-1:6] ring_base_i,
@@ -91,8 +90,8 @@ module bng_dma
   record_t push_record;
 
   logic active_q;
-  logic [NumCores-1:0] core_eligible;
-  logic [NumCores-1:0] core_grant;
+  logic [NUM_CORES-1:0] core_eligible;
+  logic [NUM_CORES-1:0] core_grant;
   logic end_grant;
   logic [CORE_W-1:0] granted_core;
   core_result_t granted_result;
@@ -100,14 +99,14 @@ module bng_dma
   // Nothing is accepted in reset. A result without a detection writes no
   // record, so it needs no FIFO slot.
   always_comb begin
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
       core_eligible[c] = active_q && result_valid_i[c] && (!result_i[c].detected || !fifo_full);
     end
 
     core_grant     = '0;
     granted_core   = '0;
     granted_result = result_i[0];
-    for (int c = NumCores - 1; c >= 0; c--) begin
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
       if (core_eligible[c]) begin
         core_grant     = '0;
         core_grant[c]  = 1'b1;
@@ -398,7 +397,7 @@ module bng_dma
   `BNG_ASSERT(ResponseAfterBurst, b_fire |-> ((aw_done_q != '0) && (w_done_q != '0)))
 `endif
 
-  for (genvar c = 0; c < NumCores; c++) begin : gen_core_checks
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core_checks
     `BNG_ASSERT_STABLE(ResultStable, result_valid_i[c], result_ready_o[c], result_i[c])
     `BNG_ASSERT(ResultFromOwnCore, result_valid_i[c] |-> (result_i[c].job.core == CORE_W'(c)))
   end

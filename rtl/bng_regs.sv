@@ -8,7 +8,6 @@ module bng_regs
   import bng_pkg::*;
 #(
     parameter build_e      Build    = BUILD_UE,
-    parameter int unsigned NumCores = 1,
     parameter int unsigned SkippedW = SKIPPED_W
 ) (
     input logic clk_i,
@@ -332,7 +331,7 @@ module bng_regs
       sel.id:             read_data = BNG_ID;
       sel.build: begin
         read_data[0]     = ScanRegs;
-        read_data[3:1]   = 3'(NumCores);
+        read_data[3:1]   = 3'(NUM_CORES);
         read_data[31:16] = BNG_VERSION;
       end
       sel.ctrl:           read_data[CTRL_HALT] = halt_q;

@@ -8,7 +8,6 @@ module bng_sched
   import bng_pkg::*;
 #(
     parameter build_e      Build    = BUILD_UE,
-    parameter int unsigned NumCores = 1,
     parameter int unsigned SkippedW = SKIPPED_W
 ) (
     input logic clk_i,
@@ -166,7 +165,7 @@ module bng_sched
   always_comb begin
     reports       = '0;
     early_reports = '0;
-    for (int unsigned core = 0; core < NumCores; core++) begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
       if (result_valid_i[core] && result_ready_i[core]) begin
         reports += ReportW'(1);
         early_reports += ReportW'(result_i[core].early);
@@ -290,7 +289,6 @@ module bng_sched
 
   if (Build == BUILD_UE) begin : gen_ue_enum
     bng_sched_enum #(
-        .NumCores (NumCores),
         .JobCountW(SkippedW)
     ) u_enum (
         .clk_i           (clk_i),
@@ -435,7 +433,6 @@ module bng_sched
     end
 
     bng_sched_scan #(
-        .NumCores (NumCores),
         .JobCountW(SkippedW)
     ) u_enum (
         .clk_i           (clk_i),
@@ -751,14 +748,10 @@ module bng_sched
 `endif
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_report_checks
-    if (core < NumCores) begin : gen_present
-      `BNG_ASSERT(ReportOfHead,
-                  (result_valid_i[core] && result_ready_i[core]) |->
-                  (result_i[core].job.occasion == head_occ && outstanding_q != '0))
-      `BNG_ASSERT_STABLE(ResultStable, result_valid_i[core], result_ready_i[core], result_i[core])
-    end else begin : gen_absent
-      `BNG_ASSERT(AbsentCoreQuiet, !result_valid_i[core] && !chan_release_i[core])
-    end
+    `BNG_ASSERT(ReportOfHead,
+                (result_valid_i[core] && result_ready_i[core]) |->
+                (result_i[core].job.occasion == head_occ && outstanding_q != '0))
+    `BNG_ASSERT_STABLE(ResultStable, result_valid_i[core], result_ready_i[core], result_i[core])
   end
 
 endmodule

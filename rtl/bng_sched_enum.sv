@@ -7,7 +7,6 @@
 module bng_sched_enum
   import bng_pkg::*;
 #(
-    parameter int unsigned NumCores  = 2,
     parameter int unsigned JobCountW = 8
 ) (
     input logic clk_i,
@@ -245,9 +244,9 @@ module bng_sched_enum
   // Core choice
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      can_take[core] = (core < NumCores) && credit_q[core] != '0;
+      can_take[core] = credit_q[core] != '0;
     end
-    if (can_take[0] && can_take[NUM_CORES-1] && NumCores > 1) begin
+    if (can_take[0] && can_take[NUM_CORES-1]) begin
       if (credit_q[NUM_CORES-1] != credit_q[0]) begin
         pick_core = credit_q[NUM_CORES-1] > credit_q[0];
       end else begin
@@ -443,7 +442,7 @@ module bng_sched_enum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        credit_q[core] <= (core < NumCores) ? CreditW'(Credits) : '0;
+        credit_q[core] <= CreditW'(Credits);
       end
     end else begin
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
@@ -475,7 +474,6 @@ module bng_sched_enum
   `BNG_ASSERT_KNOWN(JobValidKnown, job_valid_o)
   `BNG_ASSERT(StartWithEmptyPipe, start_i |-> (flush_i || (!m_valid_q && !v_valid_q)))
   `BNG_ASSERT(CoverIncludesPick, m_valid_q |-> (m_cover & m_row_q) == m_row_q)
-  `BNG_ASSERT(JobCoreExists, job_valid_o |-> (int'(job_o.core) < NumCores))
   `BNG_ASSERT(JobCandLowest, job_valid_o |-> (lowest_bit(job_o.merged
                              ) == (NUM_CAND'(1) << job_o.cand)))
 
@@ -494,9 +492,6 @@ module bng_sched_enum
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_credit_checks
     `BNG_ASSERT(CreditInRange, credit_next[core] <= CreditSumW'(Credits))
     `BNG_ASSERT(ReleaseWithCreditOut, chan_release_i[core] |-> (credit_q[core] < CreditW'(Credits)))
-    if (core >= NumCores) begin : gen_absent
-      `BNG_ASSERT(AbsentCoreQuiet, !chan_release_i[core])
-    end
   end
 
 endmodule

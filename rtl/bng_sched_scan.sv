@@ -7,7 +7,6 @@
 module bng_sched_scan
   import bng_pkg::*;
 #(
-    parameter int unsigned NumCores  = 2,
     parameter int unsigned JobCountW = 11
 ) (
     input logic clk_i,
@@ -206,13 +205,12 @@ module bng_sched_scan
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      can_take[core] = (core < NumCores) && credit_q[core] != '0;
+      can_take[core] = credit_q[core] != '0;
     end
   end
 
   // The core with more free channel buffers takes the job, core 0 on a tie
-  assign pick_core = can_take[NUM_CORES-1] && NumCores > 1 &&
-                     (!can_take[0] || credit_q[NUM_CORES-1] > credit_q[0]);
+  assign pick_core = can_take[NUM_CORES-1] && (!can_take[0] || credit_q[NUM_CORES-1] > credit_q[0]);
 
   assign run = issue_i && !flush_i && !start_i && !limit_q;
   assign at_limit = v_valid_q && issued_q == IssuedW'(SCAN_JOBS);
@@ -337,7 +335,7 @@ module bng_sched_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        credit_q[core] <= (core < NumCores) ? CreditW'(Credits) : '0;
+        credit_q[core] <= CreditW'(Credits);
       end
     end else begin
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
@@ -381,7 +379,6 @@ module bng_sched_scan
   `BNG_ASSERT(LimitHoldsPosition, limit_q |-> v_valid_q)
   `BNG_ASSERT(OrderIncreases, (advance && next_valid) |-> order_key(next_pos) > order_key(cur_pos_q
                               ))
-  `BNG_ASSERT(JobCoreExists, job_valid_o |-> (int'(job_o.core) < NumCores))
   `BNG_ASSERT(JobNotMerged, job_valid_o |-> job_o.merged == '0)
 
 `ifdef BNG_ASSERT_ON
@@ -398,9 +395,6 @@ module bng_sched_scan
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_credit_checks
     `BNG_ASSERT(CreditInRange, credit_next[core] <= CreditSumW'(Credits))
     `BNG_ASSERT(ReleaseWithCreditOut, chan_release_i[core] |-> (credit_q[core] < CreditW'(Credits)))
-    if (core >= NumCores) begin : gen_absent
-      `BNG_ASSERT(AbsentCoreQuiet, !chan_release_i[core])
-    end
   end
 
 endmodule

@@ -8,11 +8,10 @@ module bng_top
   import bng_pkg::*;
 #(
 `ifdef BNG_BUILD_SCAN
-    parameter build_e      Build    = BUILD_SCAN,
+    parameter build_e Build = BUILD_SCAN
 `else
-    parameter build_e      Build    = BUILD_UE,
+    parameter build_e Build = BUILD_UE
 `endif
-    parameter int unsigned NumCores = NUM_CORES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,10 +60,6 @@ module bng_top
 );
 
   localparam int unsigned SkippedW = SKIPPED_W;
-
-  if (NumCores < 1 || NumCores > NUM_CORES) begin : gen_bad_cores
-    $error("bng_top: NumCores must be 1 or 2");
-  end
 
   // ==========================================================================
   // Reset
@@ -173,7 +168,6 @@ module bng_top
 
   bng_regs #(
       .Build   (Build),
-      .NumCores(NumCores),
       .SkippedW(SkippedW)
   ) u_regs (
       .clk_i           (clk_i),
@@ -288,7 +282,6 @@ module bng_top
 
   bng_sched #(
       .Build   (Build),
-      .NumCores(NumCores),
       .SkippedW(SkippedW)
   ) u_sched (
       .clk_i         (clk_i),
@@ -354,47 +347,36 @@ module bng_top
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
-    if (c < NumCores) begin : gen_present
-      logic               trace_valid;
-      sel_bcast_t         trace_sel;
-      metric_t    [L-1:0] trace_metrics;
+    logic               trace_valid;
+    sel_bcast_t         trace_sel;
+    metric_t    [L-1:0] trace_metrics;
 
-      bng_core #(
-          .Build (Build),
-          .CoreId(c)
-      ) u_core (
-          .clk_i          (clk_i),
-          .rst_ni         (rst_n),
-          .load_start_i   (load_start[c]),
-          .load_job_i     (load_job),
-          .chan_we_i      (chan_we[c]),
-          .chan_addr_i    (chan_addr),
-          .chan_data_i    (chan_data),
-          .load_done_i    (load_done[c]),
-          .frozen_i       (frozen),
-          .result_valid_o (result_valid[c]),
-          .result_o       (result[c]),
-          .result_ready_i (result_ready[c]),
-          .chan_release_o (chan_release[c]),
-          .busy_o         (core_busy[c]),
-          .trace_valid_o  (trace_valid),
-          .trace_sel_o    (trace_sel),
-          .trace_metrics_o(trace_metrics)
-      );
+    bng_core #(
+        .Build (Build),
+        .CoreId(c)
+    ) u_core (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .load_start_i   (load_start[c]),
+        .load_job_i     (load_job),
+        .chan_we_i      (chan_we[c]),
+        .chan_addr_i    (chan_addr),
+        .chan_data_i    (chan_data),
+        .load_done_i    (load_done[c]),
+        .frozen_i       (frozen),
+        .result_valid_o (result_valid[c]),
+        .result_o       (result[c]),
+        .result_ready_i (result_ready[c]),
+        .chan_release_o (chan_release[c]),
+        .busy_o         (core_busy[c]),
+        .trace_valid_o  (trace_valid),
+        .trace_sel_o    (trace_sel),
+        .trace_metrics_o(trace_metrics)
+    );
 
-      // The trace carries no function and is left to the testbench
-      logic unused_trace;
-      assign unused_trace = ^{trace_valid, trace_sel, trace_metrics};
-    end else begin : gen_absent
-      assign result_valid[c] = 1'b0;
-      assign result[c]       = '0;
-      assign result_ready[c] = 1'b0;
-      assign chan_release[c] = 1'b0;
-      assign core_busy[c]    = 1'b0;
-
-      logic unused_load;
-      assign unused_load = ^{load_start[c], chan_we[c], load_done[c]};
-    end
+    // The trace carries no function and is left to the testbench
+    logic unused_trace;
+    assign unused_trace = ^{trace_valid, trace_sel, trace_metrics};
   end
 
   // ==========================================================================
@@ -402,14 +384,13 @@ module bng_top
   // ==========================================================================
 
   bng_dma #(
-      .Build   (Build),
-      .NumCores(NumCores)
+      .Build(Build)
   ) u_dma (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .result_valid_i  (result_valid[NumCores-1:0]),
-      .result_i        (result[NumCores-1:0]),
-      .result_ready_o  (result_ready[NumCores-1:0]),
+      .result_valid_i  (result_valid),
+      .result_i        (result),
+      .result_ready_o  (result_ready),
       .end_valid_i     (end_valid),
       .end_i           (end_info),
       .end_ready_o     (end_ready),
@@ -455,9 +436,6 @@ module bng_top
   logic unused_top;
   assign unused_top = ^{dma_count.skipped, dma_count.dropped, dma_count.fill_abandoned, core_busy};
 
-  if (NumCores < NUM_CORES) begin : gen_absent_core
-    `BNG_ASSERT(NoLoadForAbsentCore, ((load_start | chan_we | load_done) >> NumCores) == '0)
-  end
   `BNG_ASSERT(IngressNeverWritesOwned, (fill_start & owned) == '0)
   `BNG_ASSERT_KNOWN(IrqKnown, irq_o)
   `BNG_ASSERT_KNOWN(ReadyKnown, pready_o)

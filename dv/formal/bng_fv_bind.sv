@@ -63,9 +63,7 @@ bind bng_sched_endq bng_fv_sched_endq #(
     .entry_q            (entry_q)
 );
 
-bind bng_sched bng_fv_sched_own #(
-    .NumCores(NumCores)
-) u_fv_sched_own (
+bind bng_sched bng_fv_sched_own u_fv_sched_own (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .go_i           (go_i),

@@ -8,8 +8,7 @@
 module bng_fv_own_top
   import bng_pkg::*;
 #(
-    parameter build_e      Build    = BUILD_UE,
-    parameter int unsigned NumCores = 2
+    parameter build_e Build = BUILD_UE
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -90,8 +89,7 @@ module bng_fv_own_top
   );
 
   bng_sched #(
-      .Build   (Build),
-      .NumCores(NumCores)
+      .Build(Build)
   ) u_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

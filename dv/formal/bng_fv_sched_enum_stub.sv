@@ -10,7 +10,6 @@
 module bng_sched_enum
   import bng_pkg::*;
 #(
-    parameter int unsigned NumCores  = 2,
     parameter int unsigned JobCountW = 8
 ) (
     input logic clk_i,

@@ -12,9 +12,7 @@
 // by a proof helper.
 module bng_fv_sched_own
   import bng_pkg::*;
-#(
-    parameter int unsigned NumCores = 1
-) (
+(
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            go_i,
@@ -151,7 +149,7 @@ module bng_fv_sched_own
     reports = '0;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       report_of_head[core] = !(result_valid_i[core] && result_ready_i[core]) ||
-                             (core < NumCores && result_occasion[core] == head_occ);
+                             result_occasion[core] == head_occ;
       reports += 3'(result_valid_i[core] && result_ready_i[core]);
     end
   end

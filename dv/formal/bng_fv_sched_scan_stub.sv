@@ -10,7 +10,6 @@
 module bng_sched_scan
   import bng_pkg::*;
 #(
-    parameter int unsigned NumCores  = 2,
     parameter int unsigned JobCountW = 11
 ) (
     input logic clk_i,

@@ -12,7 +12,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -D BNG_FV_ENUM_ALONE -f rtl/bng_ue.f rtl/bng_sched_scan.sv -f dv/formal/bng_fv.f --top bng_sched_enum -G NumCores=2 -G JobCountW=11
+read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -D BNG_FV_ENUM_ALONE -f rtl/bng_ue.f rtl/bng_sched_scan.sv -f dv/formal/bng_fv.f --top bng_sched_enum -G JobCountW=11
 prep -top bng_sched_enum
 setundef -undriven -anyseq
 

@@ -15,7 +15,6 @@ module tb_sched_scan;
   import bng_pkg::*;
   import bng_tb_pkg::*;
 
-  localparam int unsigned NumCores = 2;
   localparam int unsigned SkippedW = SKIPPED_W;
   localparam int unsigned MaxWait = 200000;
 
@@ -63,7 +62,6 @@ module tb_sched_scan;
 
   bng_sched #(
       .Build   (BUILD_SCAN),
-      .NumCores(NumCores),
       .SkippedW(SkippedW)
   ) u_sched (
       .clk_i         (clk),
@@ -486,7 +484,7 @@ module tb_sched_scan;
           int'(j.first_cce) != p.cce || int'(j.size_idx) != p.size_idx ||
           j.a != cfg.sizes[p.size_idx] || int'(j.e) != (int'(cfg.cce_llrs) << p.al_log2) ||
           int'(j.llr_start) != p.cce * int'(cfg.cce_llrs) || int'(j.buffer) != buffer ||
-          int'(j.core) >= NumCores || j.threshold != cfg.scan_threshold || j.rntis != '0 ||
+          int'(j.core) >= NUM_CORES || j.threshold != cfg.scan_threshold || j.rntis != '0 ||
           j.merged != '0) begin
         fail($sformatf(
              "%s: job %0d is %s, expected occ %0d %s", name, i, job_text(j), occ, position_text(p)

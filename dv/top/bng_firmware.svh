@@ -64,7 +64,7 @@ class bng_firmware;
     apb.expect_read(BNG_REG_ID, BNG_ID_VALUE);
     apb.read(BNG_REG_BUILD, build);
     cores = (build & BNG_BUILD_CORES_MASK) >> BNG_BUILD_CORES_SHIFT;
-    if ((build & BNG_BUILD_SCAN_MASK) != BNG_BUILD_UE || (cores != 1 && cores != 2) ||
+    if ((build & BNG_BUILD_SCAN_MASK) != BNG_BUILD_UE || cores != BNG_NUM_CORES_MAX ||
         (build & BNG_BUILD_VERSION_MASK) >> BNG_BUILD_VERSION_SHIFT != BNG_VERSION)
       bng_log::error($sformatf("BUILD reads %08h", build));
   endtask

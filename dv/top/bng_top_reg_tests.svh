@@ -362,7 +362,7 @@ class bng_top_reg_tests;
       if (row.name == "BUILD") begin
         int cores = (value & BNG_BUILD_CORES_MASK) >> BNG_BUILD_CORES_SHIFT;
         if ((value & ~BNG_BUILD_SCAN_MASK & ~BNG_BUILD_CORES_MASK) != row.reset ||
-            (value & BNG_BUILD_SCAN_MASK) != 32'(scan_build) || (cores != 1 && cores != 2))
+            (value & BNG_BUILD_SCAN_MASK) != 32'(scan_build) || cores != BNG_NUM_CORES_MAX)
           bng_log::error($sformatf("BUILD reads %08h in the %s build", value, scan_build ? "scan" : "ue"));
       end else if (value != row.reset) begin
         bng_log::error($sformatf("%s at %03h reads %08h after reset, expected %08h", row.name, row.offset,

@@ -3,8 +3,7 @@
 // ============================================================================
 
 module bng_top_tb #(
-    parameter int unsigned NumCores  = 2,
-    parameter bit          ScanBuild = 1'b0
+    parameter bit ScanBuild = 1'b0
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -35,8 +34,7 @@ module bng_top_tb #(
   // ==========================================================================
 
   bng_top #(
-      .Build   (ScanBuild ? BUILD_SCAN : BUILD_UE),
-      .NumCores(NumCores)
+      .Build(ScanBuild ? BUILD_SCAN : BUILD_UE)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),

@@ -56,7 +56,6 @@ OCC_C     := $(if $(shell grep -s bng_occ.c model/Makefile),,$(abspath model/bng
 
 TOP_RTL_LIST    ?= $(FILE_LIST)
 TOP_RTL_SOURCES  = $(filter %.sv,$(shell sed 's://.*::' $(TOP_RTL_LIST) 2>/dev/null))
-TOP_CORES       ?= 2
 TOP_SCAN        := $(if $(filter scan,$(VARIANT)),1,0)
 
 # Threads of the Verilator build, 0 for one per core
@@ -78,7 +77,7 @@ TOP_LONG_RUNS ?= latency irq_clear counter_clear ctrl_race ring_race counters fi
 
 TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timing --assert --timescale 1ps/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --top-module bng_top_tb -GNumCores=$(TOP_CORES) -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
+  --top-module bng_top_tb -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
   +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS -I$(abspath model) \
   -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"

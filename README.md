@@ -201,7 +201,6 @@ a weakness found by a test or by reasoning.
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
 | RTL column of `make bler` and `make far` not at the full count | A 200-frame core sweep alone ran 52 frames a second after the partial-sum rewrite, so the 900,000 accuracy frames and 400,000 false-alarm decodes take about 7 process-hours on an idle machine. They were started in this tree beside the other work and did not finish, and the figures of the earlier full runs were for an older RTL. Each finished point is saved, so a later run of the same sources continues from them. At A = 40, E = 512 and -5.0 dB the RTL column counted 158 block errors against the fixed-point model's 157 on the same frames, with 19,843 detections in both and every decode bit exact, so the testbench's block-error count differs from the model's on one frame. The cause was not found. |
 | Proofs not complete | The enumerator's contract proof (sched_enum) assumes two scheduler rules, that a start comes only while nothing issues or with a flush and that an occasion issuing with jobs left keeps issuing until flushed. They are asserted in every ue simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract is checked in simulation only. The four whole-set checks of the selection network (copied, distinct, ascending, others follow) follow from the proved rank lemmas and are too large for one solver call, so they run in simulation only. |
-| One-core configuration | The credit reset of an absent core in bng_sched_enum and bng_sched_scan is not reached (one branch each), because no test builds NumCores = 1. Both units stay above 90 percent. |
 | Untested concurrent requests | Of the interface document's concurrent-request rows, these have no test: an APB transfer in its access phase when reset is applied, a RING_SIZE write against an arriving result (RING_BASE is tested), a DISCARD of a buffer that is filling, a GO start in the cycle a job is handed to rate recovery (ABORT is tested), a first beat in the cycle a buffer is released (the ownership proof covers it) and a reset of the scan build while a buffer is held after SCAN_LIMIT. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
