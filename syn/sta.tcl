@@ -85,6 +85,79 @@ foreach module [lsort [dict keys $worst]] {
 }
 close $units
 
+# Paths from input ports to output ports
+# Each output bus is traced back through logic to the inputs that reach it,
+# and the worst setup path of every input and output bus pair is kept. The
+# outputs that a timed path from any input reaches must be the same set, or
+# the run fails.
+proc bus_of {name} {
+  return [regsub {\[[0-9]+\]$} $name {}]
+}
+
+set input_names [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict set input_names [get_full_name $port] 1
+}
+set output_buses [dict create]
+foreach port [all_outputs] {
+  dict lappend output_buses [bus_of [get_full_name $port]] $port
+}
+
+set reached_by_fanin [dict create]
+set port_pairs [dict create]
+dict for {output_bus ports} $output_buses {
+  foreach port $ports {
+    foreach pin [get_fanin -to $port -flat -startpoints_only -trace_arcs timing] {
+      set name [get_full_name $pin]
+      if {[dict exists $input_names $name]} {
+        dict set port_pairs [list [bus_of $name] $output_bus] 1
+        dict set reached_by_fanin [get_full_name $port] 1
+      }
+    }
+  }
+}
+
+set reached_by_paths [dict create]
+foreach path [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
+                -group_path_count 1000000 -endpoint_path_count 1] {
+  dict set reached_by_paths [get_full_name [get_property $path endpoint]] 1
+}
+if {[lsort [dict keys $reached_by_fanin]] ne [lsort [dict keys $reached_by_paths]]} {
+  error "port paths: [dict size $reached_by_fanin] outputs traced, [dict size $reached_by_paths] timed"
+}
+
+set ports_rpt [open $out/ports.rpt w]
+puts $ports_rpt [format "%-28s %-28s %9s %9s" input output "delay ps" "slack ps"]
+foreach pair [lsort [dict keys $port_pairs]] {
+  lassign $pair input_bus output_bus
+  set from {}
+  foreach port [all_inputs -no_clocks] {
+    if {[bus_of [get_full_name $port]] eq $input_bus} {
+      lappend from $port
+    }
+  }
+  set path [lindex [find_timing_paths -path_delay max -from $from -to [dict get $output_buses $output_bus] \
+                      -group_path_count 1 -endpoint_path_count 1] 0]
+  if {$path eq {}} {
+    error "port paths: no timed path from $input_bus to $output_bus"
+  }
+  set points [get_property $path points]
+  set delay [expr {[get_property [lindex $points end] arrival] - [get_property [lindex $points 0] arrival]}]
+  puts $ports_rpt [format "%-28s %-28s %9.1f %9.1f" $input_bus $output_bus $delay [get_property $path slack]]
+  set last -
+  foreach point $points {
+    set instance [instance_of [instance_of [get_full_name [get_property $point pin]]]]
+    if {$instance ne $last && $instance ne {}} {
+      puts $ports_rpt "  through $instance"
+    }
+    set last $instance
+  }
+}
+if {[dict size $port_pairs] == 0} {
+  puts $ports_rpt "none"
+}
+close $ports_rpt
+
 set summary [open $out/timing.rpt w]
 puts $summary [format "worst setup slack     %9.1f ps" $wns]
 puts $summary [format "total negative slack  %9.1f ps" $tns]

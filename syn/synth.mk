@@ -19,7 +19,7 @@ SYN_STD     := $(patsubst $(SYN_LIB_DIR)/%.gz,$(SYN_OUT)/lib/%,$(SYN_STD_GZ)) $(
 SYN_ENV = TMPDIR=/tmp FILE_LIST=$(FILE_LIST) CLOCK_PERIOD=$(SYN_PERIOD) STD_LIBS="$(SYN_STD)" \
           DFF_LIB=$(SYN_DFF_LIB) MACRO_LIBS="$(SYN_MACROS)"
 
-.PHONY: synth pnr pnr-report
+.PHONY: synth sta pnr pnr-report
 
 $(SYN_OUT)/lib/%.lib: $(SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
@@ -30,11 +30,20 @@ synth: variant-check $(SYN_STD)
 	@mkdir -p $(SYN_OUT)/$(TOP)
 	@echo "synth: $(VARIANT) yosys, top $(TOP), log in $(SYN_OUT)/$(TOP)/yosys.log"
 	@$(SYN_ENV) TOP=$(TOP) SYN_OUT=$(SYN_OUT)/$(TOP) yosys -q -l $(SYN_OUT)/$(TOP)/yosys.log -c syn/synth.tcl
-	@echo "synth: $(VARIANT) sta at $(SYN_PERIOD) ps, slow corner, top $(TOP)"
+	@$(MAKE) --no-print-directory sta
+	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/units.rpt
+
+# Timing of the netlist that make synth wrote last for TOP
+sta: variant-check $(SYN_STD)
+	@command -v sta > /dev/null || { echo "sta: sta not found" >&2; exit 1; }
+	@[ -f $(SYN_OUT)/$(TOP)/$(TOP).v ] || { echo "sta: no netlist of $(TOP), run make synth TOP=$(TOP)" >&2; exit 1; }
+	@echo "sta: $(VARIANT) at $(SYN_PERIOD) ps, slow corner, top $(TOP)"
 	@$(SYN_ENV) TOP=$(TOP) SYN_OUT=$(SYN_OUT)/$(TOP) sta -no_init -no_splash -exit syn/sta.tcl \
 	  > $(SYN_OUT)/$(TOP)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/$(TOP)/sta.log; exit 1; }
-	@echo "synth: $(TOP)"
-	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/timing.rpt $(SYN_OUT)/$(TOP)/units.rpt
+	@echo "sta: $(TOP)"
+	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/timing.rpt
+	@echo "  paths from inputs to outputs"
+	@sed 's/^/    /' $(SYN_OUT)/$(TOP)/ports.rpt
 
 # ----------------------------------------------------------------------------
 # Layout of one unit
