@@ -26,3 +26,24 @@ yosys select -assert-none {t:$anyseq} %co
 
 # Loops, conflicting drivers, undriven wires
 yosys check -assert
+
+# Paths from input ports to output ports
+# Written by make ports only. Each output is traced back through every cell
+# except flops and latches, before any logic is optimized away, so the list
+# can hold a pair that synthesis removes but never misses one.
+if {[info exists ::env(PORT_PATHS)]} {
+  set sequential {$dff,$adff,$dffe,$adffe,$sdff,$sdffe,$sdffce,$aldff,$aldffe,$dffsr,$dffsre,$dlatch,$adlatch,$dlatchsr}
+  set report [open $::env(PORT_PATHS) w]
+  set pairs 0
+  foreach output [yosys tee -q -s result.string select -list o:*] {
+    set output [regsub {^[^/]*/} $output {}]
+    foreach input [yosys tee -q -s result.string select -list w:$output %ci*:-$sequential i:* %i] {
+      puts $report [format "%-28s %s" [regsub {^[^/]*/} $input {}] $output]
+      incr pairs
+    }
+  }
+  if {$pairs == 0} {
+    puts $report none
+  }
+  close $report
+}

@@ -19,7 +19,7 @@ SYN_STD     := $(patsubst $(SYN_LIB_DIR)/%.gz,$(SYN_OUT)/lib/%,$(SYN_STD_GZ)) $(
 SYN_ENV = TMPDIR=/tmp FILE_LIST=$(FILE_LIST) CLOCK_PERIOD=$(SYN_PERIOD) STD_LIBS="$(SYN_STD)" \
           DFF_LIB=$(SYN_DFF_LIB) MACRO_LIBS="$(SYN_MACROS)"
 
-.PHONY: synth sta pnr pnr-report
+.PHONY: synth sta ports pnr pnr-report
 
 $(SYN_OUT)/lib/%.lib: $(SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
@@ -44,6 +44,15 @@ sta: variant-check $(SYN_STD)
 	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/timing.rpt
 	@echo "  paths from inputs to outputs"
 	@sed 's/^/    /' $(SYN_OUT)/$(TOP)/ports.rpt
+
+# Input-to-output paths of the elaborated TOP, without synthesis
+ports: variant-check
+	@command -v yosys > /dev/null || { echo "ports: yosys not found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@echo "ports: $(VARIANT) yosys, top $(TOP), log in $(BUILD)/elab/$(VARIANT)-$(TOP)-ports.log"
+	@TOP=$(TOP) FILE_LIST=$(FILE_LIST) PORT_PATHS=$(BUILD)/elab/$(VARIANT)-$(TOP)-ports.rpt \
+	  yosys -q -l $(BUILD)/elab/$(VARIANT)-$(TOP)-ports.log -c syn/elab.tcl
+	@sed 's/^/  /' $(BUILD)/elab/$(VARIANT)-$(TOP)-ports.rpt
 
 # ----------------------------------------------------------------------------
 # Layout of one unit
