@@ -85,11 +85,20 @@ foreach module [lsort [dict keys $worst]] {
 }
 close $units
 
+set summary [open $out/timing.rpt w]
+puts $summary [format "worst setup slack     %9.1f ps" $wns]
+puts $summary [format "total negative slack  %9.1f ps" $tns]
+puts $summary [format "failing endpoints     %9d" $endpoints]
+puts $summary [format "worst hold slack      %9.1f ps" $whs]
+close $summary
+
 # Paths from input ports to output ports
-# Each output bus is traced back through logic to the inputs that reach it,
-# and the worst setup path of every input and output bus pair is kept. The
-# outputs that a timed path from any input reaches must be the same set, or
-# the run fails.
+# The inputs that reach each output bus are found by tracing its fan-in. The
+# worst of those paths is then timed with every input delay raised far above
+# the period, so that a path from an input is worse than any from a flop. A
+# search with -from on thousands of inputs takes too long. The output buses
+# whose worst path then starts at an input must be the traced ones, or the run
+# fails. The input delays are left raised, so this comes after every report.
 proc bus_of {name} {
   return [regsub {\[[0-9]+\]$} $name {}]
 }
@@ -103,65 +112,59 @@ foreach port [all_outputs] {
   dict lappend output_buses [bus_of [get_full_name $port]] $port
 }
 
-set reached_by_fanin [dict create]
-set port_pairs [dict create]
-dict for {output_bus ports} $output_buses {
-  foreach port $ports {
-    foreach pin [get_fanin -to $port -flat -startpoints_only -trace_arcs timing] {
-      set name [get_full_name $pin]
-      if {[dict exists $input_names $name]} {
-        dict set port_pairs [list [bus_of $name] $output_bus] 1
-        dict set reached_by_fanin [get_full_name $port] 1
-      }
+set sources [dict create]
+dict for {bus ports} $output_buses {
+  foreach pin [get_fanin -to $ports -flat -startpoints_only -trace_arcs timing] {
+    set name [get_full_name $pin]
+    if {[dict exists $input_names $name]} {
+      dict set sources $bus [bus_of $name] 1
     }
   }
 }
 
-set reached_by_paths [dict create]
-foreach path [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
-                -group_path_count 1000000 -endpoint_path_count 1] {
-  dict set reached_by_paths [get_full_name [get_property $path endpoint]] 1
-}
-if {[lsort [dict keys $reached_by_fanin]] ne [lsort [dict keys $reached_by_paths]]} {
-  error "port paths: [dict size $reached_by_fanin] outputs traced, [dict size $reached_by_paths] timed"
-}
-
-set ports_rpt [open $out/ports.rpt w]
-puts $ports_rpt [format "%-28s %-28s %9s %9s" input output "delay ps" "slack ps"]
-foreach pair [lsort [dict keys $port_pairs]] {
-  lassign $pair input_bus output_bus
-  set from {}
-  foreach port [all_inputs -no_clocks] {
-    if {[bus_of [get_full_name $port]] eq $input_bus} {
-      lappend from $port
-    }
+set raised 100000
+set_input_delay -clock clk -max $raised {*}$reference [all_inputs -no_clocks]
+set worst_io [dict create]
+foreach path [find_timing_paths -path_delay max -to [all_outputs] -group_path_count 1000000 \
+                -endpoint_path_count 1] {
+  set start [get_full_name [get_property $path startpoint]]
+  if {![dict exists $input_names $start]} {
+    continue
   }
-  set path [lindex [find_timing_paths -path_delay max -from $from -to [dict get $output_buses $output_bus] \
-                      -group_path_count 1 -endpoint_path_count 1] 0]
-  if {$path eq {}} {
-    error "port paths: no timed path from $input_bus to $output_bus"
+  set bus [bus_of [get_full_name [get_property $path endpoint]]]
+  if {![dict exists $sources $bus [bus_of $start]]} {
+    error "port paths: $start reaches $bus but was not traced"
   }
   set points [get_property $path points]
   set delay [expr {[get_property [lindex $points end] arrival] - [get_property [lindex $points 0] arrival]}]
-  puts $ports_rpt [format "%-28s %-28s %9.1f %9.1f" $input_bus $output_bus $delay [get_property $path slack]]
-  set last -
+  if {[dict exists $worst_io $bus] && $delay <= [lindex [dict get $worst_io $bus] 0]} {
+    continue
+  }
+  set through {}
   foreach point $points {
     set instance [instance_of [instance_of [get_full_name [get_property $point pin]]]]
-    if {$instance ne $last && $instance ne {}} {
-      puts $ports_rpt "  through $instance"
+    if {$instance ne {} && $instance ne [lindex $through end]} {
+      lappend through $instance
     }
-    set last $instance
+  }
+  set slack [expr {[get_property $path slack] + $raised - $input_max}]
+  dict set worst_io $bus [list $delay $slack [bus_of $start] $through]
+}
+if {[lsort [dict keys $sources]] ne [lsort [dict keys $worst_io]]} {
+  error "port paths: traced [lsort [dict keys $sources]], timed [lsort [dict keys $worst_io]]"
+}
+
+set ports_rpt [open $out/ports.rpt w]
+if {[dict size $sources] == 0} {
+  puts $ports_rpt none
+}
+foreach bus [lsort [dict keys $sources]] {
+  lassign [dict get $worst_io $bus] delay slack start through
+  puts $ports_rpt [format "%-24s %9.1f ps %9.1f ps  worst from %s" $bus $delay $slack $start]
+  puts $ports_rpt "  inputs  [lsort [dict keys [dict get $sources $bus]]]"
+  foreach instance $through {
+    puts $ports_rpt "  through $instance"
   }
 }
-if {[dict size $port_pairs] == 0} {
-  puts $ports_rpt "none"
-}
 close $ports_rpt
-
-set summary [open $out/timing.rpt w]
-puts $summary [format "worst setup slack     %9.1f ps" $wns]
-puts $summary [format "total negative slack  %9.1f ps" $tns]
-puts $summary [format "failing endpoints     %9d" $endpoints]
-puts $summary [format "worst hold slack      %9.1f ps" $whs]
-close $summary
 exit

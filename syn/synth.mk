@@ -42,7 +42,7 @@ sta: variant-check $(SYN_STD)
 	  > $(SYN_OUT)/$(TOP)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/$(TOP)/sta.log; exit 1; }
 	@echo "sta: $(TOP)"
 	@sed 's/^/  /' $(SYN_OUT)/$(TOP)/timing.rpt
-	@echo "  paths from inputs to outputs"
+	@echo "  paths from inputs to outputs: output, delay, slack"
 	@sed 's/^/    /' $(SYN_OUT)/$(TOP)/ports.rpt
 
 # Input-to-output paths of the elaborated TOP, without synthesis
