@@ -43,7 +43,9 @@ netlist check           every cell mapped and every net driven, or the run
 
 make synth writes the netlist and the reports below into
 ``$(BUILD)/synth/<variant>/<top>``, so the ue and scan builds are kept apart,
-and prints the timing summary and the cells of every instance.
+and prints the timing summary and the cells of every instance. ``make sta
+TOP=<module>`` times the last netlist of that top again and rewrites the timing
+reports.
 
 ==================  ==========================================================
 File                Content
@@ -55,6 +57,8 @@ paths_max.rpt       the twenty worst setup paths, one per endpoint
 paths_min.rpt       the twenty worst hold paths, one per endpoint
 units_paths.rpt     the worst setup path into each module, where it is
                     below 1,000 ps, with the instances it passes
+ports.rpt           each output bus that an input reaches through logic
+                    only, its inputs and its worst such path (section 3.6)
 drv.rpt             slew and capacitance violations
 check.rpt           netlist check
 timing.rpt          worst and total negative slack and failing endpoints
@@ -316,6 +320,192 @@ made before the whole-block flow replaced it) the front end then met timing
 with +192.9 ps, the worst path into the scheduler had +782.5 ps and the
 worst path from s_axis_tuser_i, to s_axis_tready_o, +348.4 ps. In the
 whole-block run of section 3.1 none of these is among the twenty worst.
+
+3.6 Input-to-Output Paths
+-------------------------
+
+A path from an input port of a unit to one of its output ports passes no flop
+inside the unit, so its cycle is shared with the units on both sides. Every
+such path of every unit is given below, with the reason it is not registered.
+
+``make synth TOP=<unit>`` writes the paths of the unit into ports.rpt, and
+``make sta TOP=<unit>`` writes it again from the last netlist. Each output bus
+is traced back through the netlist to the input buses that reach it, and the
+worst of those paths is timed with the SDC's port budgets, which leave 520.8 ps
+inside the unit. ``make ports TOP=<module>`` finds the same pairs in the
+elaborated RTL with Yosys, tracing each output back through every cell except
+flops and latches. It was used for bng_top, bng_core and bng_sc, which are too
+large to synthesize alone here. On every unit synthesized alone the two lists
+agree, except that make ports also finds go_full_i, axi_idle_i and dma_idle_i
+to prdata_o in bng_regs and result_i to end_ready_o in bng_dma, which
+synthesis removes as logically redundant. bng_core, bng_crc, bng_ratrec,
+bng_chanbuf, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_ratrec_combine,
+bng_ratrec_frozen, bng_fifo, bng_ram_sp and bng_reset_sync have no such path.
+
+The table below lists the paths by unit, and the Method column names the target
+that found them. In the Slack column, alone is the worst slack of the outputs
+in ports.rpt. Parent is the worst setup slack of the enclosing unit's own make
+synth run, which every path inside that unit meets. Block is a figure of
+sections 3.1 to 3.5 for the same path, and the other paths were not timed in a
+whole-block run on their own. The whole ue build meets every path with at
+least +195.0 ps (section 3.1). A unit without flops, or one whose inputs come
+from registers of its parent, has far less than its real budget when it is
+synthesized alone, so its alone figure can be negative. Slack is in
+picoseconds.
+
+================  ==================  ===================  ==========================  =============  ======
+Unit              Inputs              Outputs              Reason                      Slack          Method
+================  ==================  ===================  ==========================  =============  ======
+bng_top           psel_i, penable_i,  prdata_o, pslverr_o  through bng_regs, as below  block +331.4   ports
+                  pwrite_i                                                             to prdata_o
+                                                                                       (scan)
+bng_top           s_axis_tuser_i      s_axis_tready_o      through bng_ingress, as     front end      ports
+                                                           below                       +348.4
+bng_ingress       s_axis_tuser_i,     s_axis_tready_o      a first beat is held while  alone +345.5   synth
+                  owned_i                                  its own buffer is owned or
+                                                           valid, as the interface
+                                                           specification gives
+bng_ingress       s_axis_tvalid_i,    fill_start_o         a first beat accepted in    alone +235.4   synth
+                  s_axis_tuser_i,                          the cycle bng_sched
+                  owned_i                                  decides a start must win
+                                                           over it (section 3.5)
+bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +169.8   synth
+                  pwrite_i,           discard_o,           the edge that completes     block +791.7
+                  pwdata_i,           go_buffer_o,         it, so its strobes are      to
+                  go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
+                  axi_idle_i,         ring_reset_o         phase. bng_top registers    (scan)
+                  dma_idle_i                               GO, ABORT and DISCARD
+bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +292.7   synth
+                  pwrite_i,                                is decided on the state of
+                  go_full_i,                               the cycle it would take
+                  axi_idle_i,                              effect in
+                  dma_idle_i
+bng_regs          psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
+                  pwrite_i                                                             block +331.4
+                                                                                       (scan)
+bng_dma           ring_rd_i,          watermark_o          not needed, see below       alone -258.6   synth
+                  ring_size_i,
+                  ring_watermark_i
+bng_dma           ring_rd_i,          ring_full_o          not needed, see below       alone +150.4   synth
+                  ring_size_i
+bng_dma           result_valid_i,     result_ready_o,      arbitration of the result   alone +412.2   synth
+                  result_i,           end_ready_o          handshakes. A result
+                  end_valid_i                              without a detection needs
+                                                           no FIFO slot
+bng_dma_format    result_i, end_i,    record_o             record layout on the write  alone +211.4   synth
+                  is_end_i, core_i                         data of the record FIFO
+bng_sched         go_i, abort_i,      valid_clear_o        a start consumes its        alone +247.2   synth
+                  discard_i,                               buffer's valid flag at the
+                  valid_i,                                 edge that starts it, and a
+                  filling_i,                               first beat in that cycle
+                  fill_start_i                             wins over the start.
+                                                           STATUS shows the buffer
+                                                           owned and no longer valid
+                                                           from the same edge
+bng_sched_endq    end_ready_i         emit_o,              the queue pops in the       alone +282.8   synth
+                                      emit_cancelled_o,    cycle bng_dma takes the     parent +247.2
+                                      emit_skipped_jobs_o  end record
+bng_sched_enum    job_ready_i,        offer_o              the next job is offered in  alone +248.6   synth
+                  flush_i                                  the cycle rate recovery     parent +247.2
+                                                           takes the last one
+bng_sched_scan    job_ready_i,        offer_o              as bng_sched_enum (scan     not timed      ports
+                  flush_i, issue_i,                        build)
+                  start_i
+bng_ratrec_code   setup_take_i        job_ready_o          the job slot is refilled    alone +299.4   synth
+                                                           in the cycle its set-up is  parent +913.2
+                                                           taken. A registered ready
+                                                           costs a cycle per job
+bng_ratrec_deint  enable_i,           pick_o, pick_last_o  the next word is picked in  alone -491.2   synth
+                  last_enable_i,                           the cycle it is enabled.    parent +913.2
+                  n_log2_i                                 n_log2_i is a register of
+                                                           bng_ratrec
+bng_ratrec_deint  words_i, n_log2_i,  data_o               read port of the combining  alone -276.2   synth
+                  zero_below_i,                            buffer, whose flops are in  parent +913.2
+                  max_from_i                               bng_ratrec_combine, into
+                                                           the channel buffer
+bng_sc            flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
+                  all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
+                  list_req_ready_i,   psum_level_o,                                    (scan)
+                  sel_valid_i, sel_i  psum_leaf_log_o
+bng_sc            sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as                    ports
+                                      leaf_o               below
+bng_sc            dec_ready_i         dec_start_o          through bng_sc_ctrl, as                    ports
+                                                           below
+bng_sc_ctrl       flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
+                  all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
+                  leaf_ready_i                             step in the cycle they      into bng_psum
+                                                           arrive. A registered stop   (scan)
+                                                           issues steps late or one
+                                                           too many
+bng_sc_ctrl       dec_ready_i         dec_start_o          a decode starts in the      alone +389.2   synth
+                                                           cycle its channel buffer
+                                                           is ready
+bng_sc_lanes      step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
+                  step_chunk_i,                            cycle from the step         (section 3.4)
+                  step_root_i,                             registers of bng_sc_ctrl    block +225.5
+                  step_right_i,                            through the stage read,     into
+                  n_log2_i,                                the crossbar and the f/g    bng_sc_order,
+                  chan_llr_i, beta_i                       elements into the stage     +381.9 into
+                                                           copies and the leaf         the stage
+                                                                                       copies (scan)
+bng_sc_lane_copy  step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
+                  step_chunk_i                             copy, the first part of     block +225.5
+                                                           the node step               into
+                                                                                       bng_sc_order
+                                                                                       (scan)
+bng_sc_lane_fg    every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
+                                                           f/g elements of the node    block +225.5
+                                                           step                        into
+                                                                                       bng_sc_order
+                                                                                       (scan)
+bng_sc_leaf       sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
+                  sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
+                  sel_choice_i,       leaf_done_o,         and bng_crc in its own      into bng_psum
+                  step_valid_i,       psum_we_o,           cycle, as the decoder core  (scan)
+                  step_leaf_i,        psum_x_o,            specifies, and a rate-0
+                  step_kind_i,        psum_level_o,        leaf writes its zeros with
+                  step_last_i,        psum_leaf_log_o      its last step
+                  step_stage_i,
+                  leaf_level_i,
+                  leaf_final_i
+bng_sc_leaf       list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +383.0   synth
+                  step_kind_i                              its request register frees
+bng_list          list_req_i          list_req_ready_o     a chained request is taken  alone +392.1   synth
+                                                           in the broadcast cycle, so
+                                                           that rounds issue every
+                                                           second cycle
+bng_list          psum_rd_stage_i,    psum_rd_o            read port of bng_psum, as   alone +138.3   synth
+                  psum_rd_chunk_i                          below
+bng_psum          rd_stage_i,         rd_o                 read port of the partial    alone +171.6   synth
+                  rd_chunk_i                               sums into the g elements    parent +138.4
+bng_crc_queue     leaf_valid_i,       visit_o, first_o,    a leaf that finds the       alone +194.4   synth
+                  leaf_count_i,       idle_o, count_o,     queue empty is checked in   parent +79.4
+                  leaf_u_i,           u_o, parent_o,       the cycle it arrives, so
+                  sel_valid_i,        active_o             the walk waits less for
+                  sel_parent_i,                            the CRC answer
+                  sel_active_i
+bng_crc_table     visit_i, count_i    take_o, taken_o      lanes of the leaf being     alone +168.5   synth
+                                                           checked, one stage with     parent +79.4
+                                                           bng_crc_queue
+bng_crc_paths     chosen_i            chosen_row_o,        read port of the per-path   alone +204.1   synth
+                                      chosen_mask_o        rows at the final choice    parent +79.4
+bng_sc_label      frozen_i, n_log2_i  labels_o             node labels between flops   alone +67.8    synth
+                                                           of bng_chanbuf              parent
+                                                                                       +1121.6
+bng_rntirec       result_i,           result_o,            margin filter on the        not timed      ports
+                  residue_i,          result_valid_o,      registered core result,
+                  result_valid_i,     result_ready_o       with valid and ready
+                  result_ready_i                           passed through (scan
+                                                           build)
+================  ==================  ===================  ==========================  =============  ======
+
+Three of the paths are not needed. Registering watermark_o in bng_dma delays
+IRQ_STATUS.WATERMARK by one cycle and is listed in the known issues.
+ring_full_o can be registered in the same way, which delays STATUS.RING_FULL by
+one cycle. prdata_o of bng_regs is the read data register gated by the access,
+and driving it from the register directly removes the path from psel_i,
+penable_i and pwrite_i to prdata_o of bng_top. None of the three is applied
+here, because each changes what the ports show in some cycle.
 
 4. Layout
 =========

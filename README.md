@@ -105,6 +105,8 @@ The table below lists the make targets. `VARIANT` selects the build (`ue` or
 | `make formal-faults` | planted faults that each proof must catch (outside CI)                          |
 | `make coverage`      | merges the coverage data of both builds' `make test` runs, line and branch per unit and every cover point |
 | `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole ue or scan build (outside CI) |
+| `make sta TOP=<module>` | OpenSTA again on the last netlist of `make synth TOP=<module>`              |
+| `make ports TOP=<module>` | input-to-output paths of the elaborated module, found with Yosys           |
 | `make pnr UNIT=<module>` | the OpenROAD flow on one unit, both corners (outside CI)                     |
 | `make pnr-report`    | per-unit and per-corner layout figures from `syn/pnr_report`                     |
 | `make latency-table` | regenerates `doc/latency.rst` from the model                                    |
@@ -134,7 +136,9 @@ exclusions in `dv/coverage/exclusions.tsv`, each with its reason.
 
 `make synth` synthesizes the whole ue build onto ASAP7 (RVT, slow corner) and
 times it at 2,604 ps, in about an hour here, `make synth VARIANT=scan` does the
-same for the scan build, and `make synth TOP=<module>` runs one unit.
+same for the scan build, and `make synth TOP=<module>` runs one unit. Each
+run also lists every path from an input port to an output port of its top,
+which the implementation document gives for every unit with its reason.
 `make pnr UNIT=<module>` lays out one unit with the stock OpenROAD flow from
 `syn/config.mk` and the synthesis SDC, timed at the slow (WC) and fast (BC)
 corners with a propagated clock, and takes about an hour for 10,000 cells
