@@ -345,9 +345,10 @@ bng_ratrec_frozen, bng_fifo, bng_ram_sp and bng_reset_sync have no such path.
 The table below lists the paths by unit, and the Method column names the target
 that found them. In the Slack column, alone is the worst slack of the outputs
 in ports.rpt. Parent is the worst setup slack of the enclosing unit's own make
-synth run, which every path inside that unit meets. Block is a figure of
-sections 3.1 to 3.5 for the same path, and the other paths were not timed in a
-whole-block run on their own. The whole ue build meets every path with at
+synth run, which every path inside that unit meets. Block is the slack of
+the same path in the scan-build run of section 3.3, and front end that of the
+front-end run of section 3.5. The other paths were not timed on their own in a
+whole-block run. The whole ue build meets every path with at
 least +195.0 ps (section 3.1). A unit without flops, or one whose inputs come
 from registers of its parent, has far less than its real budget when it is
 synthesized alone, so its alone figure can be negative. Slack is in
@@ -358,7 +359,6 @@ Unit              Inputs              Outputs              Reason               
 ================  ==================  ===================  ==========================  =============  ======
 bng_top           psel_i, penable_i,  prdata_o, pslverr_o  through bng_regs, as below  block +331.4   ports
                   pwrite_i                                                             to prdata_o
-                                                                                       (scan)
 bng_top           s_axis_tuser_i      s_axis_tready_o      through bng_ingress, as     front end      ports
                                                            below                       +348.4
 bng_ingress       s_axis_tuser_i,     s_axis_tready_o      a first beat is held while  alone +345.5   synth
@@ -373,7 +373,7 @@ bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect 
                   pwrite_i,           discard_o,           the edge that completes     block +791.7
                   pwdata_i,           go_buffer_o,         it, so its strobes are      to
                   go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
-                  axi_idle_i,         ring_reset_o         phase. bng_top registers    (scan)
+                  axi_idle_i,         ring_reset_o         phase. bng_top registers
                   dma_idle_i                               GO, ABORT and DISCARD
 bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +292.7   synth
                   pwrite_i,                                is decided on the state of
@@ -382,7 +382,6 @@ bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring 
                   dma_idle_i
 bng_regs          psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
                   pwrite_i                                                             block +331.4
-                                                                                       (scan)
 bng_dma           ring_rd_i,          watermark_o          not needed, see below       alone -258.6   synth
                   ring_size_i,
                   ring_watermark_i
@@ -425,16 +424,16 @@ bng_ratrec_deint  words_i, n_log2_i,  data_o               read port of the comb
                                                            the channel buffer
 bng_sc            flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
                   all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
-                  list_req_ready_i,   psum_level_o,                                    (scan)
+                  list_req_ready_i,   psum_level_o,
                   sel_valid_i, sel_i  psum_leaf_log_o
-bng_sc            sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as                    ports
+bng_sc            sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as     not timed      ports
                                       leaf_o               below
-bng_sc            dec_ready_i         dec_start_o          through bng_sc_ctrl, as                    ports
+bng_sc            dec_ready_i         dec_start_o          through bng_sc_ctrl, as     not timed      ports
                                                            below
 bng_sc_ctrl       flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
                   all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
                   leaf_ready_i                             step in the cycle they      into bng_psum
-                                                           arrive. A registered stop   (scan)
+                                                           arrive. A registered stop
                                                            issues steps late or one
                                                            too many
 bng_sc_ctrl       dec_ready_i         dec_start_o          a decode starts in the      alone +389.2   synth
@@ -447,21 +446,19 @@ bng_sc_lanes      step_stage_i,       child_llr_o          a node step takes one
                   n_log2_i,                                the crossbar and the f/g    bng_sc_order,
                   chan_llr_i, beta_i                       elements into the stage     +381.9 into
                                                            copies and the leaf         the stage
-                                                                                       copies (scan)
+                                                                                       copies
 bng_sc_lane_copy  step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
                   step_chunk_i                             copy, the first part of     block +225.5
                                                            the node step               into
                                                                                        bng_sc_order
-                                                                                       (scan)
 bng_sc_lane_fg    every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
                                                            f/g elements of the node    block +225.5
                                                            step                        into
                                                                                        bng_sc_order
-                                                                                       (scan)
 bng_sc_leaf       sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
                   sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
                   sel_choice_i,       leaf_done_o,         and bng_crc in its own      into bng_psum
-                  step_valid_i,       psum_we_o,           cycle, as the decoder core  (scan)
+                  step_valid_i,       psum_we_o,           cycle, as the decoder core
                   step_leaf_i,        psum_x_o,            specifies, and a rate-0
                   step_kind_i,        psum_level_o,        leaf writes its zeros with
                   step_last_i,        psum_leaf_log_o      its last step
