@@ -473,7 +473,7 @@ bng_list          list_req_i          list_req_ready_o     a chained request is 
                                                            second cycle
 bng_list          psum_rd_stage_i,    psum_rd_o            read port of bng_psum, as   alone +138.3   synth
                   psum_rd_chunk_i                          below
-bng_psum          rd_stage_i,         rd_o                 read port of the partial    alone +171.6   synth
+bng_psum          rd_stage_i,         rd_o                 read port of the partial    alone +171.5   synth
                   rd_chunk_i                               sums into the g elements    parent +138.4
 bng_crc_queue     leaf_valid_i,       visit_o, first_o,    a leaf that finds the       alone +194.4   synth
                   leaf_count_i,       idle_o, count_o,     queue empty is checked in   parent +79.4
