@@ -335,10 +335,10 @@ worst of those paths is timed with the SDC's port budgets, which leave 520.8 ps
 inside the unit. ``make ports TOP=<module>`` finds the same pairs in the
 elaborated RTL with Yosys, tracing each output back through every cell except
 flops and latches. It was used for bng_top, bng_core and bng_sc, which are too
-large to synthesize alone here. On every unit synthesized alone the two lists
-agree, except that make ports also finds go_full_i, axi_idle_i and dma_idle_i
-to prdata_o in bng_regs and result_i to end_ready_o in bng_dma, which
-synthesis removes as logically redundant. bng_core, bng_crc, bng_ratrec,
+large to synthesize alone here, in both builds. On every unit synthesized
+alone the two lists agree, except that make ports also finds go_full_i,
+axi_idle_i and dma_idle_i to prdata_o in bng_regs, which synthesis removes as
+logically redundant. bng_core, bng_crc, bng_ratrec,
 bng_chanbuf, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_ratrec_combine,
 bng_ratrec_frozen, bng_fifo, bng_ram_sp and bng_reset_sync have no such path.
 
@@ -369,25 +369,25 @@ bng_ingress       s_axis_tvalid_i,    fill_start_o         a first beat accepted
                   s_axis_tuser_i,                          the cycle bng_sched
                   owned_i                                  decides a start must win
                                                            over it (section 3.5)
-bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +169.8   synth
+bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +143.0   synth
                   pwrite_i,           discard_o,           the edge that completes     block +791.7
                   pwdata_i,           go_buffer_o,         it, so its strobes are      to
                   go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
                   axi_idle_i,         ring_reset_o         phase. bng_top registers
                   dma_idle_i                               GO, ABORT and DISCARD
-bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +292.7   synth
+bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +290.1   synth
                   pwrite_i,                                is decided on the state of
                   go_full_i,                               the cycle it would take
                   axi_idle_i,                              effect in
                   dma_idle_i
 bng_regs          psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
                   pwrite_i                                                             block +331.4
-bng_dma           ring_rd_i,          watermark_o          not needed, see below       alone -258.6   synth
+bng_dma           ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
                   ring_size_i,
                   ring_watermark_i
-bng_dma           ring_rd_i,          ring_full_o          not needed, see below       alone +150.4   synth
+bng_dma           ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
                   ring_size_i
-bng_dma           result_valid_i,     result_ready_o,      arbitration of the result   alone +412.2   synth
+bng_dma           result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
                   result_i,           end_ready_o          handshakes. A result
                   end_valid_i                              without a detection needs
                                                            no FIFO slot
@@ -407,7 +407,7 @@ bng_sched_endq    end_ready_i         emit_o,              the queue pops in the
 bng_sched_enum    job_ready_i,        offer_o              the next job is offered in  alone +248.6   synth
                   flush_i                                  the cycle rate recovery     parent +247.2
                                                            takes the last one
-bng_sched_scan    job_ready_i,        offer_o              as bng_sched_enum (scan     not timed      ports
+bng_sched_scan    job_ready_i,        offer_o              as bng_sched_enum (scan     alone +126.8   synth
                   flush_i, issue_i,                        build)
                   start_i
 bng_ratrec_code   setup_take_i        job_ready_o          the job slot is refilled    alone +299.4   synth
@@ -489,7 +489,7 @@ bng_crc_paths     chosen_i            chosen_row_o,        read port of the per-
 bng_sc_label      frozen_i, n_log2_i  labels_o             node labels between flops   alone +67.8    synth
                                                            of bng_chanbuf              parent
                                                                                        +1121.6
-bng_rntirec       result_i,           result_o,            margin filter on the        not timed      ports
+bng_rntirec       result_i,           result_o,            margin filter on the        alone +43.7    synth
                   residue_i,          result_valid_o,      registered core result,
                   result_valid_i,     result_ready_o       with valid and ready
                   result_ready_i                           passed through (scan
