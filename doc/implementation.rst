@@ -335,24 +335,23 @@ worst of those paths is timed with the SDC's port budgets, which leave 520.8 ps
 inside the unit. ``make ports TOP=<module>`` finds the same pairs in the
 elaborated RTL with Yosys, tracing each output back through every cell except
 flops and latches. It was used for bng_top, bng_core and bng_sc, which are too
-large to synthesize alone here, in both builds. On every unit synthesized
-alone the two lists agree, except that make ports also finds go_full_i,
-axi_idle_i and dma_idle_i to prdata_o in bng_regs, which synthesis removes as
-logically redundant. bng_core, bng_crc, bng_ratrec,
-bng_chanbuf, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_ratrec_combine,
-bng_ratrec_frozen, bng_fifo, bng_ram_sp and bng_reset_sync have no such path.
+large to synthesize alone here, in both builds. On every unit synthesized alone
+the two lists agree, except that make ports also finds go_full_i, axi_idle_i
+and dma_idle_i to prdata_o in bng_regs, which synthesis removes as logically
+redundant. bng_core, bng_crc, bng_ratrec, bng_chanbuf, bng_list_sort,
+bng_sc_order, bng_sc_reduce, bng_ratrec_combine, bng_ratrec_frozen, bng_fifo,
+bng_ram_sp and bng_reset_sync have no such path.
 
 The table below lists the paths by unit, and the Method column names the target
 that found them. In the Slack column, alone is the worst slack of the outputs
 in ports.rpt. Parent is the worst setup slack of the enclosing unit's own make
-synth run, which every path inside that unit meets. Block is the slack of
-the same path in the scan-build run of section 3.3, and front end that of the
+synth run, which every path inside that unit meets. Block is the slack of the
+same path in the scan-build run of section 3.3, and front end that of the
 front-end run of section 3.5. The other paths were not timed on their own in a
-whole-block run. The whole ue build meets every path with at
-least +195.0 ps (section 3.1). A unit without flops, or one whose inputs come
-from registers of its parent, has far less than its real budget when it is
-synthesized alone, so its alone figure can be negative. Slack is in
-picoseconds.
+whole-block run. The whole ue build meets every path with at least +195.0 ps
+(section 3.1). A unit without flops, or one whose inputs come from registers of
+its parent, has far less than its real budget when it is synthesized alone, so
+its alone figure can be negative. Slack is in picoseconds.
 
 ================  ==================  ===================  ==========================  =============  ======
 Unit              Inputs              Outputs              Reason                      Slack          Method
