@@ -456,9 +456,9 @@ bng_sc_lane_fg    every input         child_llr_o          no flops, the crossba
                                                                                        bng_sc_order
 bng_sc_leaf       sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
                   sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
-                  sel_choice_i,       leaf_done_o,         and bng_crc in its own      into bng_psum
-                  step_valid_i,       psum_we_o,           cycle, as the decoder core
-                  step_leaf_i,        psum_x_o,            specifies, and a rate-0
+                  sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
+                  step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
+                  step_leaf_i,        psum_x_o,            specifies, and a rate-0     to psum_we_o
                   step_kind_i,        psum_level_o,        leaf writes its zeros with
                   step_last_i,        psum_leaf_log_o      its last step
                   step_stage_i,
