@@ -364,10 +364,12 @@ bng_ingress       s_axis_tuser_i,     s_axis_tready_o      a first beat is held 
                   owned_i                                  its own buffer is owned or
                                                            valid, as the interface
                                                            specification gives
-bng_ingress       s_axis_tvalid_i,    fill_start_o         a first beat accepted in    alone +235.4   synth
-                  s_axis_tuser_i,                          the cycle bng_sched
-                  owned_i                                  decides a start must win
-                                                           over it (section 3.5)
+bng_ingress       s_axis_tvalid_i,    fill_start_o         bng_sched must see a first  alone +235.4   synth
+                  s_axis_tuser_i,                          beat in the cycle it is
+                  owned_i                                  accepted, because the beat
+                                                           wins over an occasion
+                                                           start decided in that
+                                                           cycle (section 3.5)
 bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +143.0   synth
                   pwrite_i,           discard_o,           the edge that completes     block +791.7
                   pwdata_i,           go_buffer_o,         it, so its strobes are      to
