@@ -441,13 +441,12 @@ bng_sc_ctrl       dec_ready_i         dec_start_o          a decode starts in th
                                                            cycle its channel buffer
                                                            is ready
 bng_sc_lanes      step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
-                  step_chunk_i,                            cycle from the step         (section 3.4)
-                  step_root_i,                             registers of bng_sc_ctrl    block +225.5
-                  step_right_i,                            through the stage read,     into
-                  n_log2_i,                                the crossbar and the f/g    bng_sc_order,
-                  chan_llr_i, beta_i                       elements into the stage     +381.9 into
-                                                           copies and the leaf         the stage
-                                                                                       copies
+                  step_chunk_i,                            cycle from the step         block +225.5
+                  step_root_i,                             registers of bng_sc_ctrl    into
+                  step_right_i,                            through the stage read,     bng_sc_order,
+                  n_log2_i,                                the crossbar and the f/g    +381.9 into
+                  chan_llr_i, beta_i                       elements into the stage     the stage
+                                                           copies and the leaf         copies
 bng_sc_lane_copy  step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
                   step_chunk_i                             copy, the first part of     block +225.5
                                                            the node step               into
