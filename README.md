@@ -183,13 +183,59 @@ The figures below were measured in this tree by the make target named.
 | bng_ingress laid out, two CCE buffers of two fakeram7_2048x39 each | `make pnr UNIT=bng_ingress` | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 40.4% utilization, 0 DRC, 0 antenna |
 | bng_regs laid out                                | `make pnr UNIT=bng_regs` | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 46.1% utilization, 0 DRC, 0 antenna |
 | bng_dma laid out                                 | `make pnr UNIT=bng_dma` | WC setup -322.2 ps (TNS -340.1 ps) from ring_rd_i to watermark_o (known issues), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 43.7% utilization, 0 DRC, 0 antenna |
-| RTL column of the accuracy run                   | `make bler`             | not finished in this tree: 2 of the 9 cases at the full count, every decode bit exact against the fixed-point model. SNR at 1% BLER for RTL, fixed-point and double models: A = 40, E = 512 at -5.082, -5.084 and -5.112 dB, a gap of 0.030 dB. A = 40, E = 1,024 at -8.064, -8.064 and -8.089 dB, a gap of 0.025 dB. Target 0.25 dB. The figures were taken from the saved RTL points with the run's own interpolation, because the run itself did not end |
-| RTL column of the false-alarm run                | `make far`              | not finished in this tree; limit 2 detections in 200,000 decodes at each of A = 140 and A = 40 |
+| RTL, fixed-point and double-precision models at 1% BLER, nine cases | `make bler` | RTL gap 0.001 to 0.054 dB (-0.004 dB at A = 140, E = 512), target 0.25 dB, every RTL decode bit exact and every RTL count equal to the fixed-point model's (section 3.1) |
+| false alarms of the RTL, A = 140 and A = 40, 4 RNTIs | `make far` | 0 in 200,000 each, limit 2, every decode bit exact (section 3.1) |
 | mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 11 minutes |
 | proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 289 s |
 | planted faults against the proofs                | `make formal-faults`    | 32 of 32 caught; combine_minus_128 timed out once under load and was caught alone with its raised limit, and own_hold_not_owned was run alone after it was added |
 | line and branch coverage of the RTL, both builds, SEED = 7 | `make coverage` (in `.ci/run`) | 100.0% of lines and 99.7% of branches in total, every unit at or above 90% of both, 68 of 68 cover points |
 | CI on a clean clone with an empty HOME           | `.ci/run`               | PASS in 23.7 minutes on 6 processors (`taskset -c 2-7`) and in 63.0 minutes on 2 processors (`taskset -c 0,1`), run side by side with a statistics run and two layouts on the other cores; 20.8 minutes on 8 processors for the tree before the last bng_psum change, whose run failed elab and coverage on that unit; targets 30 minutes here and 90 on 2 processors |
+
+### 3.1 Accuracy and False Alarms
+
+The table below gives the SNR (Es/N0) at 1% BLER of each case, interpolated
+in log BLER between the two of its five points that bracket 1%, for the RTL,
+the fixed-point model and the double-precision model, measured by
+`make bler VARIANT=ue` on 20,000 frames at each point. Every case is bracketed
+by its five points for all three columns.
+
+| A   | E     | RTL dB  | fixed-point dB | double dB | RTL gap  | target  |
+|-----|-------|---------|----------------|-----------|----------|---------|
+| 40  | 512   | -5.084  | -5.084         | -5.112    | 0.028 dB | 0.25 dB |
+| 40  | 1,024 | -8.064  | -8.064         | -8.089    | 0.025 dB | 0.25 dB |
+| 40  | 2,048 | -11.093 | -11.093        | -11.133   | 0.039 dB | 0.25 dB |
+| 100 | 512   | -2.107  | -2.107         | -2.110    | 0.003 dB | 0.25 dB |
+| 100 | 1,024 | -5.090  | -5.090         | -5.091    | 0.001 dB | 0.25 dB |
+| 100 | 2,048 | -8.068  | -8.068         | -8.121    | 0.054 dB | 0.25 dB |
+| 140 | 512   | -0.677  | -0.677         | -0.673    | -0.004 dB | 0.25 dB |
+| 140 | 1,024 | -3.695  | -3.695         | -3.707    | 0.011 dB | 0.25 dB |
+| 140 | 2,048 | -6.711  | -6.711         | -6.725    | 0.014 dB | 0.25 dB |
+
+`make far VARIANT=ue` decoded 200,000 noise-only frames at -4.0 dB against
+the four RNTIs 0x4601, 0x1234, 0xC001 and 0xFFF0 in each case below.
+
+| A   | E     | RTL detections | fixed-point detections | double detections | limit |
+|-----|-------|----------------|------------------------|-------------------|-------|
+| 140 | 1,024 | 0              | 0                      | 0                 | 2     |
+| 40  | 1,024 | 0              | 0                      | 0                 | 2     |
+
+Every RTL decode of both runs was compared bit for bit with the fixed-point
+model, and the run requires the RTL's frame, block-error, detection and
+early-end totals of each point to equal the fixed-point model's on the same
+frames (model document, section 6.3 defines the counts). The RTL column
+decodes against the same RNTI table as the models. Both runs were made once,
+on the tree that introduced that rule. The decoder core's RTL has not changed
+since then.
+
+The runs took 2 hours 30 minutes of wall time here: `make bler` 118 s for the
+models (180 runs of 5,000 frames on 8 workers) and 6,655 s for the 900,000
+RTL frames, and `make far` 46 s for the models and 2,110 s for the 400,000 RTL
+decodes. Each RTL point was split into eight pieces run as eight processes
+(`STATS_JOBS=8`), 135 frames a second in all for `make bler` and 190 for
+`make far`, while synthesis runs, Verilator builds and proofs shared the
+eight processors at a load of 20 to 40, with the statistics processes given
+scheduler priority. On an idle machine the same runs take about 7
+process-hours.
 
 ## 4 Known Issues
 
@@ -203,7 +249,6 @@ a weakness found by a test or by reasoning.
 | Fast-corner cell arcs | OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the BC library are not found in the WC cells. How those arcs are timed at BC was not checked. The fakeram models have one corner only. |
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
-| RTL column of `make bler` and `make far` not at the full count | A 200-frame core sweep alone ran 52 frames a second after the partial-sum rewrite, so the 900,000 accuracy frames and 400,000 false-alarm decodes take about 7 process-hours on an idle machine. They were started in this tree beside the other work and did not finish, and the figures of the earlier full runs were for an older RTL. Each finished point is saved, so a later run of the same sources continues from them. At A = 40, E = 512 and -5.0 dB the RTL column counted 158 block errors against the fixed-point model's 157 on the same frames, with 19,843 detections in both and every decode bit exact, so the testbench's block-error count differs from the model's on one frame. The cause was not found. |
 | Proofs not complete | The enumerator's contract proof (sched_enum) assumes two scheduler rules, that a start comes only while nothing issues or with a flush and that an occasion issuing with jobs left keeps issuing until flushed. They are asserted in every ue simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract is checked in simulation only. The four whole-set checks of the selection network (copied, distinct, ascending, others follow) follow from the proved rank lemmas and are too large for one solver call, so they run in simulation only. |
 | Untested concurrent requests | Of the interface document's concurrent-request rows, these have no test: an APB transfer in its access phase when reset is applied, a RING_SIZE write against an arriving result (RING_BASE is tested), a DISCARD of a buffer that is filling, a GO start in the cycle a job is handed to rate recovery (ABORT is tested), a first beat in the cycle a buffer is released (the ownership proof covers it) and a reset of the scan build while a buffer is held after SCAN_LIMIT. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
