@@ -145,6 +145,17 @@ scan_new_occasion   GO on the other buffer in mid-scan, and a waiting GO
 scan_reset          reset after HALT and AXI_IDLE, and reset with the memory
                     in mid-scan, reset values, then an exact occasion
 scan_reset_first    APB read and stream beat in the first cycle after reset
+scan_reset_held     an occasion of 100 AL 1 positions ends with SCAN_LIMIT and
+                    holds buffer 0, with the next fill's first beat waiting.
+                    Reset is applied with the hold in place and at each cycle
+                    from 5 before to 3 after where STATUS.BUSY reads clear
+                    (found by back-to-back STATUS reads), on to the cycle after
+                    the end record's address phase. The first beat must be
+                    taken no earlier than the fourth rising edge after rst_ni
+                    rises, the fill must complete, and STATUS, FILL_LEN0,
+                    OCCASION, the counters and SCAN_START must read as after a
+                    reset. A last occasion runs against the model, and
+                    DISCARD0 ends its hold
 halt_pressure       CTRL.HALT written while records wait behind AWREADY held
                     low, WREADY held low, both, or a burst stalled after one
                     to three beats, two trials of each with random timing.
@@ -187,6 +198,37 @@ ctrl_read           STATUS read in the transfer directly after a CTRL write
                     must return the value from before the write and the
                     second the new one. HALTED must show the write in both
                     reads, because HALT is held in the register block
+reset_apb           an APB transfer with its setup phase at each cycle from three
+                    before the reset is applied to five after it ends, as a
+                    write of SIZE1, a read of RING_BASE and a write of an
+                    out-of-range CCE_LLRS. A transfer that completed before
+                    the reset must be undone by it. Every later one, the one in
+                    its access phase when the reset is applied and the one
+                    whose setup phase is the first cycle after it included,
+                    must complete at the fourth rising edge after rst_ni rises
+                    (or at once if its access phase comes later) with its
+                    usual effect, read data and PSLVERR
+ring_resize         RING_SIZE written from 64 to 2 slots at each cycle around
+                    the records of the replayed one-decode occasion of
+                    ring_race. An accepted write must find no burst in flight
+                    and send every later record to the new ring from slot 0,
+                    with RING_WR wrapping at 2, and a refused write changes
+                    nothing. Both outcomes must occur
+discard_fill        DISCARD1 with the first beat of a 20-beat fill into buffer
+                    1 taken at each cycle from 3 before to 4 after its access
+                    phase, and once 10 before. The discard must change
+                    nothing: VALID1, FILL_DONE1, FILL_LEN1 of the whole fill,
+                    no dropped or abandoned beat, and an occasion on the fill
+                    exact against the model, every other fill holding a
+                    codeword
+go_handoff          a reuse GO swept over the job hand-offs of the replayed
+                    three-job occasion of ctrl_race. ABANDONED must be set on
+                    the replaced occasion exactly when a job is left unissued,
+                    every end record must fit its skipped jobs and decode
+                    count, the new occasion must match the model, and a window
+                    found by bisection must give both outcomes
+                    (GoStartAtHandoff counts the GO acting in the cycle of a
+                    hand-off)
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
@@ -508,6 +550,9 @@ WatermarkReached          ring at or above the watermark                small_ri
 SlaveError                SLVERR write response                         axi_error
 DecodeError               DECERR write response                         axi_error
 ApbError                  PSLVERR                                       reg_errors
+GoStartAtHandoff          job handed to rate recovery in the cycle      go_handoff
+                          after the access phase of a reuse GO for a
+                          buffer that is not filling
 HaltedIdle                HALT set with the AXI master idle             reset_halt
 ResetMidFill              reset with a fill in progress                 reset_fill
 ResetMidBurst             reset with AWVALID or WVALID high             reset_both

@@ -18,6 +18,7 @@ bind bng_top bng_cover_top u_cover (
     .apb_access_i     (psel_i && penable_i),
     .apb_write_i      (pwrite_i),
     .apb_addr_i       (paddr_i),
+    .apb_go_i         (pwdata_i[1:0]),
     .apb_ready_i      (pready_o),
     .apb_error_i      (pslverr_o),
     .go_full_i        (go_full),

@@ -24,6 +24,7 @@ module bng_cover_top
     input logic                  apb_access_i,
     input logic                  apb_write_i,
     input logic [APB_ADDR_W-1:0] apb_addr_i,
+    input logic [           1:0] apb_go_i,
     input logic                  apb_ready_i,
     input logic                  apb_error_i,
     input logic                  go_full_i,
@@ -279,6 +280,16 @@ module bng_cover_top
 
   ScanLimit :
   cover property (@(posedge clk_i) disable iff (!rst_n) end_fire_i && end_status_i[END_SCAN_LIMIT]);
+
+  // A GO with REUSE for a buffer that is not filling starts its occasion in
+  // the cycle after its access phase, which here meets a job hand-off
+  logic go_starts;
+
+  assign go_starts = apb_access_i && apb_ready_i && !apb_error_i && apb_write_i && apb_addr_i == REG_GO &&
+      apb_go_i[1] && !filling_i[apb_go_i[0]];
+
+  GoStartAtHandoff :
+  cover property (@(posedge clk_i) disable iff (!rst_n) $past(go_starts) && job_fire_i);
 
   GoRefused :
   cover property (@(posedge clk_i) disable iff (!rst_n)

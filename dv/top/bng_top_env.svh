@@ -84,6 +84,26 @@ class bng_top_env;
     rif.request = 1'b0;
   endtask
 
+  // Reset with the interconnect, applied 1 ps after the edge that starts
+  // cycle applied and held for length edges. Gives the cycle at whose
+  // ending edge rst_ni rises.
+  task automatic reset_at(longint unsigned applied, int length, output longint unsigned released);
+    @(negedge pvif.clk_i);
+    if (pvif.cycle >= applied)
+      bng_log::error($sformatf("reset wanted in cycle %0d, which has passed (cycle %0d)", applied, pvif.cycle));
+    while (pvif.cycle + 1 < applied) @(negedge pvif.clk_i);
+    @(posedge pvif.clk_i);
+    #1;
+    rif.request = 1'b1;
+    memory.reset();
+    fw.forget();
+    sfw.forget();
+    repeat (length) @(posedge pvif.clk_i);
+    #1;
+    rif.request = 1'b0;
+    released = pvif.cycle;
+  endtask
+
   task automatic wait_reset_done();
     while (rif.request || !rif.rst_n) @(negedge pvif.clk_i);
     cycles(3);

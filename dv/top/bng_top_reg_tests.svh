@@ -64,6 +64,7 @@ class bng_top_reg_tests;
     case (name)
       "reg_header", "reg_errors", "counters", "counter_clear": return 1'b1;
       "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race", "ctrl_read": return 1'b1;
+      "reset_apb", "ring_resize", "discard_fill", "go_handoff":                        return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -109,6 +110,10 @@ class bng_top_reg_tests;
       "halt_pressure": t_halt_pressure();
       "go_race":       t_go_race();
       "ctrl_read":     t_ctrl_read();
+      "reset_apb":     t_reset_apb();
+      "ring_resize":   t_ring_resize();
+      "discard_fill":  t_discard_fill();
+      "go_handoff":    t_go_handoff();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
   endtask
@@ -2033,6 +2038,14 @@ class bng_top_reg_tests;
 
   task automatic handoff_go(bit reuse);
     longint unsigned access;
+    handoff_expect(reuse);
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_GO, reuse ? BNG_GO_REUSE : 0, access);
+    handoff_go_access = access;
+  endtask
+
+  // The expectation of a GO for buffer 0 with the hand-off configuration
+  function void handoff_expect(bit reuse);
     if (scan_build) begin
       bng_scan_expect occ = new(sfw.occasion + 1, 0, handoff_scan_cfg, handoff_image,
                                 handoff_image.llr.size(), reuse ? BNG_END_REUSED : 0);
@@ -2046,10 +2059,7 @@ class bng_top_reg_tests;
       fw.expected.push_back(occ);
       fw.occasion = (fw.occasion + 1) % 65536;
     end
-    access = env.pvif.cycle + 2;
-    timed_write(BNG_REG_GO, reuse ? BNG_GO_REUSE : 0, access);
-    handoff_go_access = access;
-  endtask
+  endfunction
 
   // The end record is scored as an abandoned occasion, whose skipped jobs
   // must come with ABORTED
@@ -2069,13 +2079,17 @@ class bng_top_reg_tests;
   // ==========================================================================
 
   // A replayed one-decode occasion writes a detection and an end record,
-  // and RING_BASE is written at each cycle from before its first burst to
-  // after its last response. The write is judged in its access cycle, which
-  // no port shows against the result's arrival, so each trial is judged
-  // alone: an accepted write finds no burst in flight, every burst after
-  // it goes to the new ring from slot 0 and every burst before it to the
-  // old one. A refused write changes nothing.
-  localparam int unsigned MovedBase = RingBase + 32'h0001_0000;
+  // and RING_BASE (or RING_SIZE) is written at each cycle from before its
+  // first burst to after its last response. The write is judged in its
+  // access cycle, which no port shows against the result's arrival, so each
+  // trial is judged alone: an accepted write finds no burst in flight, every
+  // burst after it goes to the new ring from slot 0 and every burst before
+  // it to the old one. A refused write changes nothing. The new ring of a
+  // RING_SIZE write has two slots, so RING_WR wraps there if both records
+  // follow the write.
+  localparam int unsigned MovedBase    = RingBase + 32'h0001_0000;
+  localparam int unsigned MovedSlots   = 64;
+  localparam int unsigned ResizedSlots = 2;
 
   longint unsigned aw_cycles[$];
   int unsigned     aw_addrs[$];
@@ -2091,12 +2105,29 @@ class bng_top_reg_tests;
     end
   endtask
 
-  task automatic ring_move();
+  // Ring pointer after count records from an empty ring of size slots
+  function int unsigned pointer_after(int count, int unsigned slots);
+    int unsigned pointer = 0;
+    for (int k = 0; k < count; k++) begin
+      pointer++;
+      if ((pointer & BNG_RING_IDX_MASK) >= slots) pointer = (pointer & BNG_RING_WRAP) ^ BNG_RING_WRAP;
+    end
+    return pointer;
+  endfunction
+
+  task automatic ring_move(bit resize = 1'b0);
+    string name = resize ? "RING_SIZE" : "RING_BASE";
+    string what = resize ? "ring_resize" : "ring_race";
+    int unsigned addr = resize ? BNG_REG_RING_SIZE : BNG_REG_RING_BASE;
+    int unsigned value = resize ? ResizedSlots : MovedBase;
+    int unsigned new_base = resize ? RingBase : MovedBase;
+    int unsigned new_slots = resize ? ResizedSlots : MovedSlots;
     longint unsigned go_access;
     int first_burst;
     int last_response;
     int accepted = 0;
     int refused = 0;
+    int split = 0;
     int records;
     int skipped;
     int bursts = aw_cycles.size();
@@ -2106,7 +2137,7 @@ class bng_top_reg_tests;
     fork
       watch_addresses();
     join_none
-    setup_ring_build(64, 0, 0);
+    setup_ring_build(MovedSlots, 0, 0);
     env.memory.check_ring = 1'b0;
     replay_setup();
 
@@ -2129,45 +2160,59 @@ class bng_top_reg_tests;
       bursts = aw_cycles.size();
       replay_go(0, 1'b1, go_access, records, skipped);
       access = go_access + longint'(t);
-      timed_access(1'b1, BNG_REG_RING_BASE, MovedBase, access, unused, error);
+      timed_access(1'b1, addr, value, access, unused, error);
       wait_response(prior + records, "ring move", last);
       env.cycles(10);
 
       // Bursts against the write, and the records in port order
       for (int k = bursts; k < aw_cycles.size(); k++) begin
         bit after = !error && aw_cycles[k] > access;
-        int unsigned base = after ? MovedBase : RingBase;
+        int unsigned base = after ? new_base : RingBase;
         int unsigned slot = after ? moved : (aw_addrs[k] - RingBase) / BNG_RECORD_BYTES;
         if (!error && aw_cycles[k] <= access && responses[prior + k - bursts] >= access)
-          bng_log::error($sformatf("ring_race: RING_BASE accepted %0d cycles after the GO with a burst in flight", t));
-        if (aw_addrs[k] != base + BNG_RECORD_BYTES * slot || slot >= 64)
-          bng_log::error($sformatf("ring_race: RING_BASE %s %0d cycles after the GO, then a burst at %08h",
+          bng_log::error($sformatf("%s: %s accepted %0d cycles after the GO with a burst in flight", what, name, t));
+        if (aw_addrs[k] != base + BNG_RECORD_BYTES * slot || slot >= (after ? new_slots : MovedSlots))
+          bng_log::error($sformatf("%s: %s %s %0d cycles after the GO, then a burst at %08h", what, name,
                                    error ? "refused" : "accepted", t, aw_addrs[k]));
         if (after) moved++;
         if (scan_build) sfw.check_record(env.memory.read_record(aw_addrs[k]));
         else fw.check_record(env.memory.read_record(aw_addrs[k]), aw_addrs[k]);
       end
       apb.read(BNG_REG_RING_WR, wr);
-      if (!error && wr != moved)
-        bng_log::error($sformatf("ring_race: RING_BASE accepted %0d cycles after the GO, %0d records moved, RING_WR %05h",
-                                 t, moved, wr));
-      apb.expect_read(BNG_REG_RING_BASE, error ? RingBase : MovedBase);
+      if (!error && wr != pointer_after(moved, new_slots))
+        bng_log::error($sformatf("%s: %s accepted %0d cycles after the GO, %0d records moved, RING_WR %05h", what,
+                                 name, t, moved, wr));
+      if (resize) apb.expect_read(BNG_REG_RING_SIZE, error ? MovedSlots : ResizedSlots);
+      else apb.expect_read(BNG_REG_RING_BASE, error ? RingBase : MovedBase);
       if (error) refused++;
       else accepted++;
+      if (!error && moved > 0 && moved < records) split++;
 
-      // Back to an empty ring at the first base
-      timed_write(BNG_REG_RING_BASE, RingBase, env.pvif.cycle + 2);
+      // Back to an empty ring at the first base and size
+      timed_write(addr, resize ? MovedSlots : RingBase, env.pvif.cycle + 2);
       apb.expect_read(BNG_REG_RING_WR, 0);
       apb.expect_read(BNG_REG_RING_RD, 0);
       if (scan_build) sfw.ring_rd = 0;
       else fw.ring_rd = 0;
     end
     if (accepted == 0 || refused == 0)
-      bng_log::error($sformatf("ring_race: RING_BASE %0d times accepted and %0d times refused, the sweep missed the records",
-                               accepted, refused));
-    bng_log::note($sformatf("ring_race: RING_BASE from %0d to %0d cycles after the GO, %0d accepted, %0d refused",
-                            first_burst - 8, last_response + 3, accepted, refused));
+      bng_log::error($sformatf("%s: %s %0d times accepted and %0d times refused, the sweep missed the records",
+                               what, name, accepted, refused));
+    bng_log::note($sformatf("%s: %s from %0d to %0d cycles after the GO, %0d accepted (%0d between the two records), %0d refused",
+                            what, name, first_burst - 8, last_response + 3, accepted, split, refused));
     env.memory.check_ring = 1'b1;
+  endtask
+
+  // RING_SIZE against the records of a replayed occasion
+  task automatic t_ring_resize();
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(MovedSlots, 0, 0);
+    fork
+      watch_responses();
+    join_none
+    ring_move(1'b1);
   endtask
 
   // ==========================================================================
@@ -2929,6 +2974,322 @@ class bng_top_reg_tests;
     read_pair("HALT", BNG_REG_CTRL, BNG_CTRL_HALT, BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED,
               BNG_STATUS_HALTED);
     read_pair("HALT cleared", BNG_REG_CTRL, 0, BNG_REG_STATUS, BNG_STATUS_HALTED, 0, 0);
+  endtask
+
+  // ==========================================================================
+  // APB transfer across a reset
+  // ==========================================================================
+
+  // A transfer has its setup phase at each cycle from three before the
+  // reset is applied to five after it ends. One that completed before the
+  // reset is undone by it. Any later one completes at the fourth rising
+  // edge after rst_ni rises, or at once if its access phase comes later,
+  // and then has its usual effect: a write of SIZE1 holds, a read of
+  // RING_BASE returns the reset value and a write of an out-of-range
+  // CCE_LLRS gives PSLVERR. rst_ni rises at the edge that ends cycle
+  // released, so the fourth edge after it ends cycle released + 4.
+  localparam int ResetCycles    = 3;
+  localparam int ResetSizeValue = 77;
+  localparam int unsigned ResetBaseValue = 32'h1234_5640;
+
+  typedef enum int {
+    SPAN_WRITE,
+    SPAN_READ,
+    SPAN_ERROR
+  } span_e;
+
+  // A transfer with its setup phase in cycle setup that waits for PREADY,
+  // and the cycle of the access phase that completed it
+  task automatic span_access(bit write, int unsigned addr, int unsigned wdata, longint unsigned setup,
+                             output int unsigned rdata, output bit error, output longint unsigned done);
+    virtual bng_apb_if pvif = env.pvif;
+    apb.lock.get();
+    @(negedge pvif.clk_i);
+    while (pvif.cycle < setup) @(negedge pvif.clk_i);
+    pvif.psel = 1'b1;
+    pvif.penable = 1'b0;
+    pvif.pwrite = write;
+    pvif.paddr = 12'(addr);
+    pvif.pwdata = write ? wdata : rng.next32();
+    pvif.pstrb = write ? 4'hF : 4'h0;
+    @(negedge pvif.clk_i);
+    pvif.penable = 1'b1;
+    forever begin
+      #(SettlePs);
+      if (pvif.pready === 1'b1) break;
+      @(negedge pvif.clk_i);
+    end
+    rdata = pvif.prdata;
+    error = pvif.pslverr;
+    done = pvif.cycle;
+    @(negedge pvif.clk_i);
+    apb.idle();
+    apb.lock.put();
+  endtask
+
+  task automatic t_reset_apb();
+    string names[3] = '{"SIZE1 write", "RING_BASE read", "CCE_LLRS write out of range"};
+    int held = 0;
+    int at_access = 0;
+    int first_after = 0;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+
+    for (int kind = SPAN_WRITE; kind <= SPAN_ERROR; kind++) begin
+      for (int offset = -3; offset <= ResetCycles + 5; offset++) begin
+        longint unsigned applied;
+        longint unsigned released;
+        longint unsigned setup;
+        longint unsigned done;
+        longint unsigned expected_done;
+        int unsigned rdata;
+        int unsigned value;
+        bit error;
+        bit undone;
+        string what;
+
+        apb.write(BNG_REG_RING_BASE, ResetBaseValue);
+        applied = env.pvif.cycle + 8;
+        setup = applied + longint'(offset);
+        fork
+          env.reset_at(applied, ResetCycles, released);
+          case (span_e'(kind))
+            SPAN_WRITE: span_access(1'b1, BNG_REG_SIZE0 + 4, ResetSizeValue, setup, rdata, error, done);
+            SPAN_READ:  span_access(1'b0, BNG_REG_RING_BASE, 0, setup, rdata, error, done);
+            default:    span_access(1'b1, BNG_REG_CCE_LLRS, 12, setup, rdata, error, done);
+          endcase
+        join
+        env.wait_reset_done();
+
+        // Done before the reset, held to the fourth edge, or later
+        undone = setup + 1 < applied;
+        if (undone) expected_done = setup + 1;
+        else if (setup + 1 <= released + 4) expected_done = released + 4;
+        else expected_done = setup + 1;
+        what = $sformatf("reset_apb: %s with its setup phase %0d cycles from the reset (applied in cycle %0d, released in %0d)",
+                         names[kind], offset, applied, released);
+        if (done != expected_done)
+          bng_log::error($sformatf("%s completed in cycle %0d, expected %0d", what, done, expected_done));
+        if (!undone && setup <= released + 3) held++;
+        if (setup + 1 == applied) at_access++;
+        if (setup == released + 1) first_after++;
+
+        case (span_e'(kind))
+          SPAN_WRITE: begin
+            apb.read(BNG_REG_SIZE0 + 4, value);
+            if (error || value != (undone ? BNG_RESET_SIZE : ResetSizeValue))
+              bng_log::error($sformatf("%s: PSLVERR %0d, SIZE1 reads %0d afterwards", what, error, value));
+          end
+          SPAN_READ: begin
+            if (error || rdata != (undone ? ResetBaseValue : 0))
+              bng_log::error($sformatf("%s: PSLVERR %0d, read %08h", what, error, rdata));
+          end
+          default: begin
+            if (!error) bng_log::error($sformatf("%s: no PSLVERR", what));
+          end
+        endcase
+        apb.expect_read(BNG_REG_CCE_LLRS, BNG_RESET_CCE_LLRS);
+        apb.expect_read(BNG_REG_RING_BASE, 0);
+        apb.expect_read(BNG_REG_SIZE0, BNG_RESET_SIZE);
+      end
+    end
+
+    if (at_access != 3 || first_after != 3 || held == 0)
+      bng_log::error($sformatf("reset_apb: %0d transfers in their access phase at the reset and %0d from the first cycle after it, expected 3 of each",
+                               at_access, first_after));
+    bng_log::note($sformatf("reset_apb: %0d transfers held across the reset, %0d in their access phase when it was applied, %0d with the setup phase in the first cycle after it",
+                            held, at_access, first_after));
+
+    // The block still runs an occasion
+    begin
+      longint unsigned unused;
+      quiet_memory();
+      setup_ring_build(MovedSlots, 0, 0);
+      fork
+        watch_responses();
+      join_none
+      go_end_only(0, unused);
+      wait_response(1, "occasion after the resets", unused);
+      env.cycles(10);
+      drain_build();
+    end
+  endtask
+
+  // ==========================================================================
+  // DISCARD of a buffer that is filling
+  // ==========================================================================
+
+  // A fill of 20 beats into buffer 1, its first beat offered at each cycle
+  // from 3 before to 4 after a DISCARD1 access phase, and once 10 before.
+  // The discard acts in the cycle after its access phase and finds the
+  // buffer idle or filling, so it changes nothing: the fill completes,
+  // FILL_LEN1 holds every LLR and no beat is dropped. Every other fill holds
+  // a codeword, and the GO that follows must search exactly that fill.
+  // Each first beat is taken in the cycle it is offered, so the sweep puts
+  // it in the cycle the discard acts and in the cycles on either side.
+  localparam int DiscardBeats = 20;
+
+  task automatic discard_beats(int buffer, bng_image image, longint unsigned offer,
+                               output longint unsigned first_taken, output longint unsigned last_taken);
+    virtual bng_stream_if svif = env.svif;
+    int beats = (image.llr.size() + 7) / 8;
+    longint unsigned limit = offer + longint'(4 * beats + 1000);
+    if (!env.source.idle()) $fatal(1, "discard_fill: fill while the stream source is busy");
+    @(negedge svif.clk_i);
+    while (env.pvif.cycle < offer) @(negedge svif.clk_i);
+    for (int b = 0; b < beats; b++) begin
+      if (b > 0) @(negedge svif.clk_i);
+      svif.tvalid = 1'b1;
+      svif.tuser = {buffer[0], b == 0};
+      svif.tlast = b == beats - 1;
+      svif.tkeep = 8'hFF;
+      for (int j = 0; j < 8; j++) begin
+        int i = 8 * b + j;
+        svif.tdata[8*j+:8] = i < image.llr.size() ? image.llr[i] : 8'(rng.next32());
+        if (b == beats - 1 && i >= image.llr.size()) svif.tkeep[j] = 1'b0;
+      end
+      forever begin
+        #(SettlePs);
+        if (svif.tready === 1'b1) break;
+        if (env.pvif.cycle > limit) $fatal(1, "discard_fill: fill into buffer %0d stalled at beat %0d", buffer, b);
+        @(negedge svif.clk_i);
+      end
+      if (b == 0) first_taken = env.pvif.cycle;
+      last_taken = env.pvif.cycle;
+    end
+    @(negedge svif.clk_i);
+    svif.tvalid = 1'b0;
+  endtask
+
+  task automatic t_discard_fill();
+    int offsets[$] = '{-10, -3, -2, -1, 0, 1, 2, 3, 4};
+    bit seen[int];
+    int trial = 0;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(MovedSlots, 0, 0);
+
+    foreach (offsets[k]) begin
+      bng_image image = new(DiscardBeats * 8);
+      longint unsigned access;
+      longint unsigned first_taken;
+      longint unsigned last_taken;
+      int unsigned status;
+      int detections;
+      int offset;
+
+      // The meeting configuration, with the codeword in every other fill
+      void'(meet_image(5000 + k));
+      image.noise(rng, 20);
+      if (k % 2 == 0 && !image.place(0, 12, MeetCceLlrs, RntiUe, 5100 + k, 0.0, JobNoiseless))
+        $fatal(1, "discard_fill: model refused a codeword");
+      meet_config();
+
+      access = env.pvif.cycle + 16;
+      fork
+        timed_write(BNG_REG_CTRL, BNG_CTRL_DISCARD1, access);
+        discard_beats(1, image, access + longint'(offsets[k]), first_taken, last_taken);
+      join
+      offset = int'(first_taken) - int'(access);
+      seen[offset] = 1'b1;
+      if (first_taken != access + longint'(offsets[k]))
+        bng_log::error($sformatf("discard_fill: first beat offered %0d cycles after the DISCARD1 access phase taken %0d cycles after it",
+                                 offsets[k], offset));
+      env.cycles(4);
+
+      apb.read(BNG_REG_STATUS, status);
+      if ((status & (BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1 | BNG_STATUS_FILLING1 | BNG_STATUS_OWNED1)) !=
+          (BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1))
+        bng_log::error($sformatf("discard_fill: first beat %0d cycles after the DISCARD1 access phase, STATUS %08h after the TLAST",
+                                 offset, status));
+      apb.expect_read(BNG_REG_FILL_LEN1, DiscardBeats * 8);
+      apb.expect_read(BNG_REG_CNT_DROPPED, 0);
+      apb.expect_read(BNG_REG_CNT_ABANDONED, 0);
+      apb.expect_read(BNG_REG_IRQ_STATUS, 0, BNG_IRQ_DROPPED);
+
+      meet_go(1, 1'b0, image, DiscardBeats * 8, env.pvif.cycle + 2, 1'b1, detections);
+      if (k % 2 == 0 && detections == 0) $fatal(1, "discard_fill: the model misses the codeword of fill %0d", k);
+      meet_wait("occasion on the fill");
+      trial++;
+    end
+
+    if (!seen.exists(0) || !seen.exists(1) || !seen.exists(2))
+      bng_log::error("discard_fill: first beats were not taken in the access phase and the two cycles after it");
+    bng_log::note($sformatf("discard_fill: %0d fills with DISCARD1 around the first beat searched whole", trial));
+  endtask
+
+  // ==========================================================================
+  // GO start against the last job hand-off
+  // ==========================================================================
+
+  // The replayed three-job occasion of the ABORT sweep is replaced by a
+  // reuse GO for the same buffer t cycles after its own GO. The new
+  // occasion starts in the cycle after its access phase. ABANDONED must be
+  // set on the first occasion exactly when a job is left unissued, which
+  // its end record shows against its skipped jobs and decode count, and the
+  // second occasion must run in full. A bisection finds where ABANDONED
+  // stops, and the window around it must give both outcomes.
+  localparam int HandoffLate = 1003;
+
+  task automatic t_go_handoff();
+    bit outcome;
+    int low = 3;
+    int high = HandoffLate;
+    int abandoned_count = 0;
+    int complete_count = 0;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(MovedSlots, 0, 0);
+    handoff_setup();
+    handoff_jobs(3);
+
+    go_handoff_trial(low, outcome);
+    if (!outcome) begin
+      bng_log::error($sformatf("go_handoff: a GO %0d cycles after the first one leaves it complete", low));
+      return;
+    end
+    go_handoff_trial(high, outcome);
+    if (outcome) begin
+      bng_log::error($sformatf("go_handoff: a GO %0d cycles after the first one still abandons it", high));
+      return;
+    end
+    while (high - low > 1) begin
+      int middle = (low + high) / 2;
+      go_handoff_trial(middle, outcome);
+      if (outcome) low = middle;
+      else high = middle;
+    end
+    for (int t = low - 3; t <= high + 3; t++) begin
+      if (t < 3) continue;
+      go_handoff_trial(t, outcome);
+      if (outcome) abandoned_count++;
+      else complete_count++;
+    end
+    if (abandoned_count == 0 || complete_count == 0)
+      bng_log::error($sformatf("go_handoff: a GO from %0d to %0d cycles after the first gives %0d abandoned and %0d complete occasions, the window missed the last hand-off",
+                               low - 3, high + 3, abandoned_count, complete_count));
+    bng_log::note($sformatf("go_handoff: a GO from %0d to %0d cycles after the first: %0d abandoned, %0d complete",
+                            low - 3, high + 3, abandoned_count, complete_count));
+  endtask
+
+  // The first occasion is scored as an abandoned one and the second exactly
+  task automatic go_handoff_trial(int t, output bit abandoned);
+    int unsigned counts;
+    int flags;
+    handoff_go(1'b1);
+    if (scan_build) sfw.expected[$].exact = 1'b0;
+    else fw.expected[$].exact = 1'b0;
+    handoff_expect(1'b1);
+    timed_write(BNG_REG_GO, BNG_GO_REUSE, handoff_go_access + longint'(t));
+    handoff_wait("occasion replaced by a GO");
+    counts = scan_build ? sfw.closed[sfw.closed.size()-2].end_seen[BNG_END_W_COUNTS] :
+        fw.closed[fw.closed.size()-2].end_seen[BNG_END_W_COUNTS];
+    flags = int'((counts & BNG_END_FLAGS_MASK) >> BNG_END_FLAGS_SHIFT);
+    abandoned = (flags & BNG_END_ABANDONED) != 0;
+    if ((flags & BNG_END_ABORTED) != 0)
+      bng_log::error($sformatf("go_handoff: a GO %0d cycles after the first leaves it with flags %02h", t, flags));
   endtask
 
 endclass

@@ -27,6 +27,7 @@ class bng_top_scan_tests;
     case (name)
       "scan_rnti", "scan_threshold", "scan_limit", "scan_noise": return 1'b1;
       "scan_new_occasion", "scan_reset", "scan_reset_first":     return 1'b1;
+      "scan_reset_held":                                         return 1'b1;
       default:                                                   return 1'b0;
     endcase
   endfunction
@@ -58,6 +59,7 @@ class bng_top_scan_tests;
               "scan_new_occasion": t_new_occasion();
               "scan_reset":        t_reset();
               "scan_reset_first":  t_reset_first();
+              "scan_reset_held":   t_reset_held();
               default:             $fatal(1, "unknown scan test %s", name);
             endcase
           end
@@ -492,6 +494,202 @@ class bng_top_scan_tests;
     sfw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
     sfw.wait_closed(occasion_timeout);
     if (!occ.detected[1]) $fatal(1, "scan_reset_first: the model misses the codeword");
+  endtask
+
+  // ==========================================================================
+  // Reset of a held buffer
+  // ==========================================================================
+
+  // An occasion of 100 AL 1 positions ends with SCAN_LIMIT and holds buffer
+  // 0, and the next fill into buffer 0 waits. A calibration run finds where
+  // STATUS.BUSY falls, which is where the hold begins, by reading STATUS back
+  // to back, and the reset is then placed at each cycle from 5 before to 3
+  // after it, on to the cycle after the end record's write address phase,
+  // and once with the hold in place. Whatever the reset meets, it
+  // forgets the occasion and releases the hold: the waiting first beat is
+  // taken from the fourth rising edge after rst_ni rises, the fill completes,
+  // and the registers read as after any reset. The occasion runs the same
+  // cycles from an idle block every time, which each trial checks on the end
+  // record's write address phase when the reset comes after it.
+  localparam int HeldCces    = 100;
+  localparam int HeldCceLlrs = 40;
+  localparam int HeldReset   = 4;
+
+  longint unsigned aw_cycles[$];
+
+  task automatic watch_aw();
+    forever begin
+      @(negedge env.avif.clk_i);
+      #(SettlePs + 1);
+      if (env.avif.rst_ni && env.avif.awvalid === 1'b1 && env.avif.awready === 1'b1)
+        aw_cycles.push_back(env.pvif.cycle);
+    end
+  endtask
+
+  // STATUS read back to back until BUSY is clear. Gives the setup phases of
+  // the last read with BUSY and of the first without.
+  task automatic busy_fall(output longint unsigned last_busy, output longint unsigned first_idle);
+    virtual bng_apb_if pvif = env.pvif;
+    longint unsigned limit = pvif.cycle + longint'(occasion_timeout);
+    last_busy = 0;
+    first_idle = 0;
+    apb.lock.get();
+    @(negedge pvif.clk_i);
+    forever begin
+      longint unsigned setup = pvif.cycle;
+      bit busy;
+      pvif.psel = 1'b1;
+      pvif.penable = 1'b0;
+      pvif.pwrite = 1'b0;
+      pvif.paddr = 12'(BNG_REG_STATUS);
+      pvif.pwdata = rng.next32();
+      pvif.pstrb = 4'h0;
+      @(negedge pvif.clk_i);
+      pvif.penable = 1'b1;
+      #(SettlePs);
+      if (pvif.pready !== 1'b1 || pvif.pslverr !== 1'b0) bng_log::error("scan_reset_held: STATUS read not completed at once");
+      busy = (pvif.prdata & BNG_STATUS_BUSY) != 0;
+      @(negedge pvif.clk_i);
+      if (!busy) begin
+        first_idle = setup;
+        break;
+      end
+      last_busy = setup;
+      if (pvif.cycle > limit) begin
+        bng_log::error("scan_reset_held: STATUS.BUSY never fell");
+        break;
+      end
+    end
+    apb.idle();
+    apb.lock.put();
+  endtask
+
+  // The fill that waited through the reset, and the registers after it
+  task automatic held_after_reset(bng_fill request, bng_image image, longint unsigned released, string what);
+    longint unsigned taken;
+    env.wait_fill(request, 20000, what);
+    taken = request.start_cycle - (env.svif.cycle - env.pvif.cycle);
+    if (taken < released + 4)
+      bng_log::error($sformatf("%s: the waiting first beat was taken in cycle %0d, rst_ni rose at the end of cycle %0d",
+                               what, taken, released));
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_RESET_STATUS | BNG_STATUS_VALID0 | BNG_STATUS_FILL_DONE0);
+    apb.expect_read(BNG_REG_FILL_LEN0, fill_len(image));
+    apb.expect_read(BNG_REG_OCCASION, 0);
+    apb.expect_read(BNG_REG_CNT_DECODES, 0);
+    apb.expect_read(BNG_REG_CNT_DETECTIONS, 0);
+    apb.expect_read(BNG_REG_SCAN_START, bng_scan_cfg::StartAll);
+  endtask
+
+  function bng_fill waiting_fill(bng_image image);
+    bng_fill request = env.fill(0, image);
+    request.gap_percent = 0;
+    return request;
+  endfunction
+
+  task automatic t_reset_held();
+    bng_scan_cfg cfg = cfg_base(HeldCces, HeldCceLlrs);
+    bng_image image;
+    bng_scan_expect occ;
+    bng_fill request;
+    int unsigned order[$];
+    int unsigned status;
+    longint unsigned last_busy;
+    longint unsigned first_idle;
+    longint unsigned released;
+    int busy_offset;
+    int end_offset;
+    int last_offset;
+    int records;
+    int ended_before = 0;
+    int running = 0;
+
+    cfg.sizes = '{12, 40, 100, 140};
+    cfg.al_mask = 'b00001;
+    cfg.order(order);
+    if (order.size() != HeldCces) $fatal(1, "scan_reset_held: %0d positions, the test was built for %0d", order.size(), HeldCces);
+    image = image_noise(cfg);
+    void'(plant(cfg, image, order[5], 'h6A00, 950));
+    void'(plant(cfg, image, order[90], 'h6A01, 951));
+    env.memory.aw_ready_percent = 100;
+    env.memory.w_ready_percent = 100;
+    env.memory.b_delay_max = 0;
+    fork
+      watch_aw();
+    join_none
+
+    // Calibration, and a reset with the hold in place
+    setup();
+    sfw.serve = 1'b0;
+    env.fill_wait(0, image, request);
+    sfw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
+    if ((occ.end_words[BNG_END_W_COUNTS] & (BNG_END_SCAN_LIMIT << BNG_END_FLAGS_SHIFT)) == 0)
+      $fatal(1, "scan_reset_held: the model does not end the occasion with SCAN_LIMIT");
+    records = occ.predicted_detections() + 1;
+    busy_fall(last_busy, first_idle);
+    busy_offset = int'(first_idle - occ.go_cycle);
+    env.cycles(100);
+    sfw.drain();
+    if (sfw.expected.size() != 0 || aw_cycles.size() < records)
+      bng_log::error("scan_reset_held: the calibration occasion did not close");
+    else end_offset = int'(aw_cycles[$] - occ.go_cycle);
+    bng_log::note($sformatf("scan_reset_held: STATUS.BUSY read set %0d and clear %0d cycles after the GO, end record address phase %0d cycles after it",
+                            int'(last_busy - occ.go_cycle), busy_offset, end_offset));
+
+    apb.read(BNG_REG_STATUS, status);
+    if ((status & (BNG_STATUS_OWNED0 | BNG_STATUS_BUSY | BNG_STATUS_VALID0 | BNG_STATUS_PENDING)) != BNG_STATUS_OWNED0)
+      bng_log::error($sformatf("scan_reset_held: STATUS %08h after SCAN_LIMIT, expected buffer 0 held and nothing running", status));
+    request = waiting_fill(image);
+    env.cycles(300);
+    if (request.started) bng_log::error("scan_reset_held: a first beat was taken into the held buffer");
+    env.reset_at(env.pvif.cycle + 3, HeldReset, released);
+    env.wait_reset_done();
+    held_after_reset(request, image, released, "scan_reset_held: reset of the held buffer");
+
+    // Reset around the start of the hold, and at least once after the end
+    // record's address phase
+    last_offset = end_offset - busy_offset + 1 > 3 ? end_offset - busy_offset + 1 : 3;
+    if (last_offset > 12)
+      bng_log::error($sformatf("scan_reset_held: the end record's address phase comes %0d cycles after BUSY reads clear",
+                               end_offset - busy_offset));
+    for (int d = -5; d <= last_offset && d <= 12; d++) begin
+      longint unsigned applied;
+      int first_aw = aw_cycles.size();
+      string what = $sformatf("scan_reset_held: reset %0d cycles from where BUSY reads clear", d);
+      setup();
+      sfw.serve = 1'b0;
+      sfw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
+      request = waiting_fill(image);
+      applied = occ.go_cycle + longint'(busy_offset) + longint'(d);
+      env.reset_at(applied, HeldReset, released);
+      if (aw_cycles.size() >= first_aw + records) begin
+        ended_before++;
+        if (aw_cycles[first_aw+records-1] != occ.go_cycle + longint'(end_offset))
+          bng_log::error($sformatf("%s: the end record's address phase came %0d cycles after the GO, in calibration %0d",
+                                   what, int'(aw_cycles[first_aw+records-1] - occ.go_cycle), end_offset));
+      end else begin
+        running++;
+      end
+      env.wait_reset_done();
+      held_after_reset(request, image, released, what);
+    end
+    if (ended_before == 0 || running == 0)
+      bng_log::error($sformatf("scan_reset_held: %0d resets after the end record and %0d before it, the sweep missed the end of the occasion",
+                               ended_before, running));
+    bng_log::note($sformatf("scan_reset_held: resets from %0d to %0d cycles from where BUSY reads clear, %0d after the end record's address phase and %0d before it",
+                            -5, last_offset, ended_before, running));
+
+    // The last fill is searched in full, and DISCARD0 ends the hold
+    setup();
+    sfw.serve = 1'b1;
+    sfw.go(cfg, 0, image, fill_len(image), 1'b0, occ);
+    sfw.wait_closed(occasion_timeout);
+    apb.read(BNG_REG_STATUS, status);
+    if ((status & (BNG_STATUS_OWNED0 | BNG_STATUS_BUSY)) != BNG_STATUS_OWNED0)
+      bng_log::error($sformatf("scan_reset_held: STATUS %08h after the last occasion, expected buffer 0 held", status));
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
+    env.cycles(2);
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_OWNED0 | BNG_STATUS_VALID0);
   endtask
 
 endclass

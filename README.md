@@ -250,7 +250,7 @@ a weakness found by a test or by reasoning.
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
 | Proofs not complete | The enumerator's contract proof (sched_enum) assumes two scheduler rules, that a start comes only while nothing issues or with a flush and that an occasion issuing with jobs left keeps issuing until flushed. They are asserted in every ue simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract is checked in simulation only. The four whole-set checks of the selection network (copied, distinct, ascending, others follow) follow from the proved rank lemmas and are too large for one solver call, so they run in simulation only. |
-| Untested concurrent requests | Of the interface document's concurrent-request rows, these have no test: an APB transfer in its access phase when reset is applied, a RING_SIZE write against an arriving result (RING_BASE is tested), a DISCARD of a buffer that is filling, a GO start in the cycle a job is handed to rate recovery (ABORT is tested), a first beat in the cycle a buffer is released (the ownership proof covers it) and a reset of the scan build while a buffer is held after SCAN_LIMIT. |
+| Untested concurrent requests | Of the interface document's concurrent-request rows, a first beat in the cycle a buffer is released has no top-level test, because no port shows the release. The ownership proof covers it. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
