@@ -2093,14 +2093,22 @@ class bng_top_reg_tests;
 
   longint unsigned aw_cycles[$];
   int unsigned     aw_addrs[$];
+  record_t         aw_records[$];
 
+  // Each record is copied when the memory stores its burst, because a
+  // resized ring can write slot 0 again within one trial
   task automatic watch_addresses();
+    int stored = env.memory.committed;
     forever begin
       @(negedge env.avif.clk_i);
       #(SettlePs + 1);
       if (env.avif.rst_ni && env.avif.awvalid === 1'b1 && env.avif.awready === 1'b1) begin
         aw_cycles.push_back(env.pvif.cycle);
         aw_addrs.push_back(env.avif.awaddr);
+      end
+      while (env.memory.committed > stored && aw_records.size() < aw_addrs.size()) begin
+        aw_records.push_back(env.memory.read_record(aw_addrs[aw_records.size()]));
+        stored++;
       end
     end
   endtask
@@ -2175,15 +2183,27 @@ class bng_top_reg_tests;
           bng_log::error($sformatf("%s: %s %s %0d cycles after the GO, then a burst at %08h", what, name,
                                    error ? "refused" : "accepted", t, aw_addrs[k]));
         if (after) moved++;
-        if (scan_build) sfw.check_record(env.memory.read_record(aw_addrs[k]));
-        else fw.check_record(env.memory.read_record(aw_addrs[k]), aw_addrs[k]);
+        if (k >= aw_records.size()) begin
+          bng_log::error($sformatf("%s: the burst at %08h was never stored", what, aw_addrs[k]));
+          continue;
+        end
+        if (scan_build) sfw.check_record(aw_records[k]);
+        else fw.check_record(aw_records[k], aw_addrs[k]);
       end
       apb.read(BNG_REG_RING_WR, wr);
       if (!error && wr != pointer_after(moved, new_slots))
         bng_log::error($sformatf("%s: %s accepted %0d cycles after the GO, %0d records moved, RING_WR %05h", what,
                                  name, t, moved, wr));
-      if (resize) apb.expect_read(BNG_REG_RING_SIZE, error ? MovedSlots : ResizedSlots);
-      else apb.expect_read(BNG_REG_RING_BASE, error ? RingBase : MovedBase);
+      if (resize) begin
+        int unsigned status;
+        apb.expect_read(BNG_REG_RING_SIZE, error ? MovedSlots : ResizedSlots);
+        apb.read(BNG_REG_STATUS, status);
+        if (((status & BNG_STATUS_RING_FULL) != 0) != (!error && moved == ResizedSlots))
+          bng_log::error($sformatf("%s: RING_SIZE %s %0d cycles after the GO, %0d records moved, STATUS %08h", what,
+                                   error ? "refused" : "accepted", t, moved, status));
+      end else begin
+        apb.expect_read(BNG_REG_RING_BASE, error ? RingBase : MovedBase);
+      end
       if (error) refused++;
       else accepted++;
       if (!error && moved > 0 && moved < records) split++;
