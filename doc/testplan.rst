@@ -198,16 +198,16 @@ ctrl_read           STATUS read in the transfer directly after a CTRL write
                     must return the value from before the write and the
                     second the new one. HALTED must show the write in both
                     reads, because HALT is held in the register block
-reset_apb           an APB transfer with its setup phase at each cycle from three
-                    before the reset is applied to five after it ends, as a
-                    write of SIZE1, a read of RING_BASE and a write of an
+reset_apb           an APB transfer with its setup phase at each cycle from
+                    three before the reset is applied to five after it ends,
+                    as a write of SIZE1, a read of RING_BASE and a write of an
                     out-of-range CCE_LLRS. A transfer that completed before
-                    the reset must be undone by it. Every later one, the one in
-                    its access phase when the reset is applied and the one
+                    the reset must be undone by it. Every later one, the one
+                    in its access phase when the reset is applied and the one
                     whose setup phase is the first cycle after it included,
-                    must complete at the fourth rising edge after rst_ni rises
-                    (or at once if its access phase comes later) with its
-                    usual effect, read data and PSLVERR
+                    must complete at the fourth rising edge after rst_ni
+                    rises (or at once if its access phase comes later) with
+                    its usual effect, read data and PSLVERR
 ring_resize         RING_SIZE written from 64 to 2 slots at each cycle around
                     the records of the replayed one-decode occasion of
                     ring_race. An accepted write must find no burst in flight

@@ -3005,8 +3005,9 @@ class bng_top_reg_tests;
   // reset is undone by it. Any later one completes at the fourth rising
   // edge after rst_ni rises, or at once if its access phase comes later,
   // and then has its usual effect: a write of SIZE1 holds, a read of
-  // RING_BASE returns the reset value and a write of an out-of-range
-  // CCE_LLRS gives PSLVERR. rst_ni rises at the edge that ends cycle
+  // RING_BASE returns the reset value, a write of an out-of-range CCE_LLRS
+  // gives PSLVERR, and a reuse GO starts occasion 1, whose end record waits
+  // for the ring to be set up. rst_ni rises at the edge that ends cycle
   // released, so the fourth edge after it ends cycle released + 4.
   localparam int ResetCycles    = 3;
   localparam int ResetSizeValue = 77;
@@ -3015,7 +3016,8 @@ class bng_top_reg_tests;
   typedef enum int {
     SPAN_WRITE,
     SPAN_READ,
-    SPAN_ERROR
+    SPAN_ERROR,
+    SPAN_GO
   } span_e;
 
   // A transfer with its setup phase in cycle setup that waits for PREADY,
@@ -3047,15 +3049,43 @@ class bng_top_reg_tests;
     apb.lock.put();
   endtask
 
+  // Occasion 1 of a reuse GO after reset searches an empty buffer with the
+  // reset configuration, so it writes its end record alone once the ring
+  // is set up
+  task automatic span_end_record();
+    int unsigned wr;
+    longint unsigned limit;
+    if (scan_build) begin
+      bng_scan_cfg cfg = new();
+      bng_scan_expect occ = new(1, 0, cfg, null, 0, BNG_END_REUSED);
+      occ.predict();
+      sfw.expected.push_back(occ);
+      sfw.occasion = 1;
+    end else begin
+      bng_occ_cfg cfg = new();
+      bng_expect occ = new(1, 0, cfg, null, 0, BNG_END_REUSED);
+      occ.predict();
+      fw.expected.push_back(occ);
+      fw.occasion = 1;
+    end
+    setup_ring_build(MovedSlots, 0, 0);
+    limit = env.pvif.cycle + 5000;
+    do apb.read(BNG_REG_RING_WR, wr); while (wr == 0 && env.pvif.cycle < limit);
+    if (wr == 0) bng_log::error("reset_apb: no end record after a GO held across the reset");
+    drain_build();
+    if ((scan_build ? sfw.expected.size() : fw.expected.size()) != 0)
+      bng_log::error("reset_apb: the occasion of a GO held across the reset did not close");
+  endtask
+
   task automatic t_reset_apb();
-    string names[3] = '{"SIZE1 write", "RING_BASE read", "CCE_LLRS write out of range"};
+    string names[4] = '{"SIZE1 write", "RING_BASE read", "CCE_LLRS write out of range", "reuse GO"};
     int held = 0;
     int at_access = 0;
     int first_after = 0;
     fw.serve = 1'b0;
     sfw.serve = 1'b0;
 
-    for (int kind = SPAN_WRITE; kind <= SPAN_ERROR; kind++) begin
+    for (int kind = SPAN_WRITE; kind <= SPAN_GO; kind++) begin
       for (int offset = -3; offset <= ResetCycles + 5; offset++) begin
         longint unsigned applied;
         longint unsigned released;
@@ -3076,7 +3106,8 @@ class bng_top_reg_tests;
           case (span_e'(kind))
             SPAN_WRITE: span_access(1'b1, BNG_REG_SIZE0 + 4, ResetSizeValue, setup, rdata, error, done);
             SPAN_READ:  span_access(1'b0, BNG_REG_RING_BASE, 0, setup, rdata, error, done);
-            default:    span_access(1'b1, BNG_REG_CCE_LLRS, 12, setup, rdata, error, done);
+            SPAN_ERROR: span_access(1'b1, BNG_REG_CCE_LLRS, 12, setup, rdata, error, done);
+            default:    span_access(1'b1, BNG_REG_GO, BNG_GO_REUSE, setup, rdata, error, done);
           endcase
         join
         env.wait_reset_done();
@@ -3094,6 +3125,10 @@ class bng_top_reg_tests;
         if (setup + 1 == applied) at_access++;
         if (setup == released + 1) first_after++;
 
+        apb.expect_read(BNG_REG_CCE_LLRS, BNG_RESET_CCE_LLRS);
+        apb.expect_read(BNG_REG_RING_BASE, 0);
+        apb.expect_read(BNG_REG_SIZE0, BNG_RESET_SIZE);
+
         case (span_e'(kind))
           SPAN_WRITE: begin
             apb.read(BNG_REG_SIZE0 + 4, value);
@@ -3104,18 +3139,20 @@ class bng_top_reg_tests;
             if (error || rdata != (undone ? ResetBaseValue : 0))
               bng_log::error($sformatf("%s: PSLVERR %0d, read %08h", what, error, rdata));
           end
-          default: begin
+          SPAN_ERROR: begin
             if (!error) bng_log::error($sformatf("%s: no PSLVERR", what));
           end
+          default: begin
+            if (error) bng_log::error($sformatf("%s: PSLVERR", what));
+            apb.expect_read(BNG_REG_OCCASION, undone ? 0 : 1);
+            if (!undone) span_end_record();
+          end
         endcase
-        apb.expect_read(BNG_REG_CCE_LLRS, BNG_RESET_CCE_LLRS);
-        apb.expect_read(BNG_REG_RING_BASE, 0);
-        apb.expect_read(BNG_REG_SIZE0, BNG_RESET_SIZE);
       end
     end
 
-    if (at_access != 3 || first_after != 3 || held == 0)
-      bng_log::error($sformatf("reset_apb: %0d transfers in their access phase at the reset and %0d from the first cycle after it, expected 3 of each",
+    if (at_access != 4 || first_after != 4 || held == 0)
+      bng_log::error($sformatf("reset_apb: %0d transfers in their access phase at the reset and %0d from the first cycle after it, expected 4 of each",
                                at_access, first_after));
     bng_log::note($sformatf("reset_apb: %0d transfers held across the reset, %0d in their access phase when it was applied, %0d with the setup phase in the first cycle after it",
                             held, at_access, first_after));

@@ -627,6 +627,7 @@ class bng_top_scan_tests;
       $fatal(1, "scan_reset_held: the model does not end the occasion with SCAN_LIMIT");
     records = occ.predicted_detections() + 1;
     busy_fall(last_busy, first_idle);
+    if (last_busy == 0) bng_log::error("scan_reset_held: STATUS.BUSY was never read set during the occasion");
     busy_offset = int'(first_idle - occ.go_cycle);
     env.cycles(100);
     sfw.drain();
