@@ -251,6 +251,7 @@ a weakness found by a test or by reasoning.
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
 | Proofs not complete | The enumerator's contract proof (sched_enum) assumes two scheduler rules, that a start comes only while nothing issues or with a flush and that an occasion issuing with jobs left keeps issuing until flushed. They are asserted in every ue simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract is checked in simulation only. The four whole-set checks of the selection network (copied, distinct, ascending, others follow) follow from the proved rank lemmas and are too large for one solver call, so they run in simulation only. |
 | Untested concurrent requests | Of the interface document's concurrent-request rows, a first beat in the cycle a buffer is released has no top-level test, because no port shows the release. The ownership proof covers it. |
+| Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count and require both outcomes within the swept window. The cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was, and so the exact cycle of the rule, is not checked. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
