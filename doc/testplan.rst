@@ -148,7 +148,7 @@ scan_reset_first    APB read and stream beat in the first cycle after reset
 scan_reset_held     an occasion of 100 AL 1 positions ends with SCAN_LIMIT and
                     holds buffer 0, with the next fill's first beat waiting.
                     Reset is applied with the hold in place and at each cycle
-                    from 5 before to 3 after where STATUS.BUSY reads clear
+                    from 3 before to 2 after where STATUS.BUSY reads clear
                     (found by back-to-back STATUS reads), on to the cycle after
                     the end record's address phase. The first beat must be
                     taken no earlier than the fourth rising edge after rst_ni

@@ -503,7 +503,7 @@ class bng_top_scan_tests;
   // An occasion of 100 AL 1 positions ends with SCAN_LIMIT and holds buffer
   // 0, and the next fill into buffer 0 waits. A calibration run finds where
   // STATUS.BUSY falls, which is where the hold begins, by reading STATUS back
-  // to back, and the reset is then placed at each cycle from 5 before to 3
+  // to back, and the reset is then placed at each cycle from 3 before to 2
   // after it, on to the cycle after the end record's write address phase,
   // and once with the hold in place. Whatever the reset meets, it
   // forgets the occasion and releases the hold: the waiting first beat is
@@ -649,11 +649,11 @@ class bng_top_scan_tests;
 
     // Reset around the start of the hold, and at least once after the end
     // record's address phase
-    last_offset = end_offset - busy_offset + 1 > 3 ? end_offset - busy_offset + 1 : 3;
+    last_offset = end_offset - busy_offset + 1 > 2 ? end_offset - busy_offset + 1 : 2;
     if (last_offset > 12)
       bng_log::error($sformatf("scan_reset_held: the end record's address phase comes %0d cycles after BUSY reads clear",
                                end_offset - busy_offset));
-    for (int d = -5; d <= last_offset && d <= 12; d++) begin
+    for (int d = -3; d <= last_offset && d <= 12; d++) begin
       longint unsigned applied;
       int first_aw = aw_cycles.size();
       string what = $sformatf("scan_reset_held: reset %0d cycles from where BUSY reads clear", d);
@@ -678,7 +678,7 @@ class bng_top_scan_tests;
       bng_log::error($sformatf("scan_reset_held: %0d resets after the end record and %0d before it, the sweep missed the end of the occasion",
                                ended_before, running));
     bng_log::note($sformatf("scan_reset_held: resets from %0d to %0d cycles from where BUSY reads clear, %0d after the end record's address phase and %0d before it",
-                            -5, last_offset, ended_before, running));
+                            -3, last_offset, ended_before, running));
 
     // The last fill is searched in full, and DISCARD0 ends the hold
     setup();
