@@ -513,7 +513,11 @@ RING_WR                                         new values in the next cycle. Th
                                                 checked against RING_WR at the end of its
                                                 setup phase
 RING_BASE or RING_SIZE write and a result       the write is judged in its access cycle. If
-arriving at the DMA                             it is accepted, the result goes to the new ring
+arriving at the DMA                             it is accepted, the result goes to the new ring.
+                                                A result taken in the access cycle itself may
+                                                count as waiting or not (the order is free),
+                                                and RING_WR and the burst address always
+                                                follow the ring the record went to
 APB write to a live register after GO           the pending set holds the values before the
                                                 write. APB carries one transfer at a time, so
                                                 the two cannot meet in one cycle
@@ -521,7 +525,10 @@ a first beat in the cycle a buffer is released  the beat is accepted at the earl
                                                 cycle after the release
 ABORT and GO in consecutive writes              the abort applies to the occasions that exist
                                                 before the GO, and the GO becomes pending
-DISCARD of a buffer that is filling or owned    ignored, except that a hold is released
+DISCARD of a buffer that is filling or owned    ignored, except that a hold is released. A
+                                                DISCARDn that acts in the cycle a first beat
+                                                for buffer n is accepted is ignored too, and
+                                                the fill continues
 GO without REUSE for a held buffer              the hold is released, and the GO waits for a
                                                 new fill
 scan occasion ends with SCAN_LIMIT while a GO   the buffer is not held, and the GO waits for a
