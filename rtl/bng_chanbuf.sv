@@ -38,59 +38,60 @@ module bng_chanbuf
     BUF_DECODE = 3'd4
   } buf_state_e;
 
-  buf_state_e  [  NUM_BUFS-1:0] state_q;
-  logic                         load_ptr_q;
-  logic                         dec_ptr_q;
-  logic        [  NUM_BUFS-1:0] labels_done_q;
-  logic                         label_buf_q;
-  logic                         label_start_q;
-  logic                         release_q;
-  logic                         dec_busy;
+  buf_state_e [NUM_BUFS-1:0] state_q;
+  logic                      load_ptr_q;
+  logic                      dec_ptr_q;
+  logic       [NUM_BUFS-1:0] labels_done_q;
+  logic                      label_buf_q;
+  logic                      label_start_q;
+  logic                      release_q;
+  logic                      dec_busy;
 
-  chan_word_t  [CHAN_WORDS-1:0] llr_q         [NUM_BUFS];
-  logic        [     N_MAX-1:0] frozen_q      [NUM_BUFS];
-  node_label_e [TREE_NODES-1:0] labels_q      [NUM_BUFS];
-  core_job_t                    job_q         [NUM_BUFS];
-
-  logic                         label_done;
-  node_label_e [TREE_NODES-1:0] label_out;
+  core_job_t                 job_q         [NUM_BUFS];
+  logic                      label_done;
 
   // ==========================================================================
-  // Buffer contents
+  // Job descriptors
   // ==========================================================================
 
   always_ff @(posedge clk_i) begin
     if (load_start_i) begin
       job_q[load_ptr_q] <= load_job_i;
     end
-
-    if (chan_we_i) begin
-      llr_q[load_ptr_q][chan_addr_i] <= chan_data_i;
-    end
-
-    if (load_done_i) begin
-      frozen_q[load_ptr_q] <= frozen_i;
-    end
-
-    if (label_done) begin
-      labels_q[label_buf_q] <= label_out;
-    end
   end
 
   // ==========================================================================
-  // Node labels, one labeler per core
+  // Channel LLRs
   // ==========================================================================
 
-  // The labeler reads the stored mask, which holds still until the buffer is
-  // released, so its inputs stay stable from start to done.
-  bng_sc_label u_label (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (label_start_q),
-      .n_log2_i(job_q[label_buf_q].code.n_log2),
-      .frozen_i(frozen_q[label_buf_q]),
-      .done_o  (label_done),
-      .labels_o(label_out)
+  bng_chanbuf_llr u_llr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_buf_i (load_ptr_q),
+      .chan_we_i  (chan_we_i),
+      .chan_addr_i(chan_addr_i),
+      .chan_data_i(chan_data_i),
+      .dec_buf_i  (dec_ptr_q),
+      .dec_llr_o  (dec_llr_o)
+  );
+
+  // ==========================================================================
+  // Frozen masks and node labels
+  // ==========================================================================
+
+  bng_chanbuf_setup u_setup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_done_i   (load_done_i),
+      .load_buf_i    (load_ptr_q),
+      .frozen_i      (frozen_i),
+      .label_start_i (label_start_q),
+      .label_buf_i   (label_buf_q),
+      .label_n_log2_i(job_q[label_buf_q].code.n_log2),
+      .label_done_o  (label_done),
+      .dec_buf_i     (dec_ptr_q),
+      .dec_frozen_o  (dec_frozen_o),
+      .dec_labels_o  (dec_labels_o)
   );
 
   // ==========================================================================
@@ -148,12 +149,9 @@ module bng_chanbuf
   // Decode view
   // ==========================================================================
 
-  assign dec_ready_o    = (state_q[dec_ptr_q] == BUF_READY);
-  assign dec_busy       = (state_q[dec_ptr_q] == BUF_DECODE);
-  assign dec_llr_o      = llr_q[dec_ptr_q];
-  assign dec_frozen_o   = frozen_q[dec_ptr_q];
-  assign dec_labels_o   = labels_q[dec_ptr_q];
-  assign dec_job_o      = job_q[dec_ptr_q];
+  assign dec_ready_o = (state_q[dec_ptr_q] == BUF_READY);
+  assign dec_busy    = (state_q[dec_ptr_q] == BUF_DECODE);
+  assign dec_job_o   = job_q[dec_ptr_q];
 
   // ==========================================================================
   // Assertions

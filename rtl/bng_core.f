@@ -15,6 +15,8 @@ rtl/bng_fifo.sv
 
 // Channel buffers and node labels
 rtl/bng_sc_label.sv
+rtl/bng_chanbuf_llr.sv
+rtl/bng_chanbuf_setup.sv
 rtl/bng_chanbuf.sv
 
 // Tree walk and datapath

@@ -35,6 +35,8 @@ rtl/bng_ratrec.sv
 
 // Decoder core
 rtl/bng_sc_label.sv
+rtl/bng_chanbuf_llr.sv
+rtl/bng_chanbuf_setup.sv
 rtl/bng_chanbuf.sv
 rtl/bng_sc_ctrl.sv
 rtl/bng_sc_lane_copy.sv

@@ -34,7 +34,8 @@ if [[ ! -s $table ]]; then
 # "new test: <what it checks>", or "open: <reason>" for a survivor that
 # still needs a test, which is reported as open without failing the run and
 # is listed in the README's known issues. A row's line number is updated when
-# its text has moved and is no longer unique in the file.
+# its text has moved and is no longer unique in the file, and its file and
+# line when the line has moved, unchanged, into another file.
 # A row leaves only when it does not build or its line is gone.
 id	unit	kind	file	line	old	new	test	note
 EOF

@@ -36,7 +36,7 @@ MUTANT_FILES_bng_sc      := rtl/bng_sc.sv rtl/bng_sc_ctrl.sv rtl/bng_sc_lanes.sv
 MUTANT_FILES_bng_list    := rtl/bng_list.sv rtl/bng_psum.sv rtl/bng_list_sort.sv=test-list-sort
 MUTANT_FILES_bng_crc     := rtl/bng_crc.sv rtl/bng_crc_table.sv rtl/bng_crc_queue.sv \
                             rtl/bng_crc_paths.sv rtl/bng_crc_pkg.sv
-MUTANT_FILES_bng_core    := rtl/bng_chanbuf.sv
+MUTANT_FILES_bng_core    := rtl/bng_chanbuf.sv rtl/bng_chanbuf_llr.sv rtl/bng_chanbuf_setup.sv
 MUTANT_FILES_bng_ingress := rtl/bng_ingress.sv
 MUTANT_FILES_bng_ratrec  := rtl/bng_ratrec.sv rtl/bng_ratrec_code.sv rtl/bng_ratrec_combine.sv \
                             rtl/bng_ratrec_deint.sv rtl/bng_ratrec_frozen.sv
