@@ -21,10 +21,9 @@ module bng_chanbuf_setup
     output node_label_e [TREE_NODES-1:0] dec_labels_o
 );
 
-  logic        [     N_MAX-1:0] frozen_q   [NUM_BUFS];
-  node_label_e [TREE_NODES-1:0] labels_q   [NUM_BUFS];
+  logic        [     N_MAX-1:0] frozen_q  [NUM_BUFS];
+  node_label_e [TREE_NODES-1:0] labels_q  [NUM_BUFS];
 
-  logic                         label_done;
   node_label_e [TREE_NODES-1:0] label_out;
 
   // ==========================================================================
@@ -36,7 +35,7 @@ module bng_chanbuf_setup
       frozen_q[load_buf_i] <= frozen_i;
     end
 
-    if (label_done) begin
+    if (label_done_o) begin
       labels_q[label_buf_i] <= label_out;
     end
   end
@@ -53,11 +52,9 @@ module bng_chanbuf_setup
       .start_i (label_start_i),
       .n_log2_i(label_n_log2_i),
       .frozen_i(frozen_q[label_buf_i]),
-      .done_o  (label_done),
+      .done_o  (label_done_o),
       .labels_o(label_out)
   );
-
-  assign label_done_o = label_done;
 
   // ==========================================================================
   // Decode view
@@ -74,7 +71,7 @@ module bng_chanbuf_setup
   `BNG_ASSERT_KNOWN(DecBufferKnown, dec_buf_i)
   `BNG_ASSERT(LoadBufferKnown, load_done_i |-> !$isunknown(load_buf_i))
   `BNG_ASSERT(LabelBufferKnown, label_start_i |-> !$isunknown(label_buf_i))
-  `BNG_ASSERT(LabelBufferHeld, label_done |-> $stable(label_buf_i))
+  `BNG_ASSERT(LabelBufferHeld, label_done_o |-> $stable(label_buf_i))
   `BNG_ASSERT(NoMaskWriteWhileLabeling,
               label_start_i |-> !(load_done_i && load_buf_i == label_buf_i))
 

@@ -60,7 +60,8 @@ ports: variant-check
 
 # Units laid out alone, each below about 60,000 cells
 PNR_UNITS := bng_ingress bng_sched bng_ratrec bng_regs bng_dma bng_crc bng_sc_ctrl \
-             bng_sc_lane_copy bng_sc_lane_fg bng_list_sort bng_psum bng_sc_order bng_sc_reduce
+             bng_sc_lane_copy bng_sc_lane_fg bng_list_sort bng_psum bng_sc_order bng_sc_reduce \
+             bng_chanbuf_llr bng_chanbuf_setup
 
 # One layout at a time uses about three processors
 UNIT      ?=
