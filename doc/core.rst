@@ -27,6 +27,11 @@ after load_done. The root is heap index 0 and node (d, j) has index
 built, because the CRC unit walks the constant pattern itself (section 5.1),
 so a buffer is released when its result is latched.
 
+The LLRs of both buffers are placed in the sub-unit bng_chanbuf_llr, and the
+frozen masks and labels, with the labeler, in bng_chanbuf_setup, so that each
+part can be laid out alone. The job descriptors and the buffer states stay in
+bng_chanbuf.
+
 3. Tree Walk and Lanes
 ======================
 

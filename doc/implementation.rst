@@ -79,6 +79,55 @@ ended in a segmentation fault of ABC. The split leaves the logic unchanged and
 the same script maps all sixteen modules, so no lighter script is needed.
 make synth TOP=bng_sc_lanes then finishes in 11 minutes with a peak of 1.2 GB.
 
+1.2 Channel Buffers
+-------------------
+
+Written as one module, bng_chanbuf was 77,488 cells, above the 60,000 cells
+that a layout can take on the machines used here. It is split along its
+stores. bng_chanbuf_llr holds the channel LLRs of both buffers, and
+bng_chanbuf_setup holds their frozen masks and node labels together with the
+labeler. The job descriptors, buffer states and pointers stay in bng_chanbuf.
+Each store keeps its own read multiplexer, so every bit of the decode view
+crosses one module port, and neither sub-unit has more than 4,234 port bits.
+One sub-unit per buffer would have left the read multiplexer in bng_chanbuf,
+with the 15,790 bits of both buffers on its inputs.
+
+make eqy-chanbuf proves bng_chanbuf equal, cycle for cycle at its ports, to
+its version at the commit named by CHANBUF_REF. The rtl/ of that commit is
+taken from git into the build folder, and eqy matches ports and registers by
+name, with the stores and the labeler followed into their sub-units. The
+labeler's ports are matched as well, and its 3,069 output bits are bound into
+one partition. A failed, undecided or timed-out partition, or a port left
+unmatched, fails the target.
+
+The table below gives the run made here against commit
+5fc9db84012502fede790019d5d783350d8714cd, whose core sources are the same as
+those of the commit the split was made on.
+
+==============================  ==============================================
+Partitions                      Result
+==============================  ==============================================
+25 of 26: every port, the       proved by SAT induction at depth 2
+pointers, states and job
+descriptors, the channel LLRs
+and frozen masks of both
+buffers, and the labeler's
+inputs and done flag
+labels_q.0: the node labels of  not proved. SAT stopped at its 300 s limit on
+both buffers and the            3.5 million variables, and abc pdr had not
+labeler's 3,069 output bits     finished when the run was stopped
+==============================  ==============================================
+
+The run was made with make eqy-chanbuf on a machine at a load of about 30,
+where reading, partitioning and the first 15 partitions took the one hour the
+target then allowed. The remaining partitions were run from the same work
+folder with its strategies.mk. The proof is therefore not complete. The
+accuracy figures measured on the core before the split will stand for the
+core after it once the two are proved equal. Until then the evidence is make
+test-core, whose decodes of the split core are bit exact against the
+fixed-point model, and make core-cycles, which gives the same cycle counts as
+before the split.
+
 2. Constraints
 ==============
 
@@ -247,32 +296,40 @@ by flops or drive flops. A path from an input to an output then has 20 percent
 of the period left. The table below gives the unit runs and, where they fail,
 the ports whose budgets overstate the real driver.
 
-=============  =======  ===========  ==========================================
-Unit           Cells    Worst slack  Limiting path
-=============  =======  ===========  ==========================================
-bng_sc_lanes   351,897  -1047.7 ps   step_stage_i through the pointer table,
-                                     the crossbar and the f/g elements to
-                                     child_llr_o (4,096 endpoints) and to the
-                                     stage copies (16,750 endpoints, at worst
-                                     -127.0 ps)
-bng_sc_leaf    128,405  +78.9 ps     u = x G registered per candidate; before
-                                     that 122,019 cells and -194.6 ps from
-                                     sel_choice_i to leaf_o (234 endpoints)
-bng_psum       68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
-                                     4 endpoints
-bng_list       88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
-                                     read port, 4 endpoints
-bng_crc        27,868   +79.4 ps
-bng_sc_ctrl    5,653    +352.2 ps    flag_valid_i to step_valid_o
-bng_list_sort  9,677    +997.7 ps
-bng_chanbuf    77,488   +1152.1 ps
-=============  =======  ===========  ==========================================
+=================  =======  ===========  ==========================================
+Unit               Cells    Worst slack  Limiting path
+=================  =======  ===========  ==========================================
+bng_sc_lanes       351,897  -1047.7 ps   step_stage_i through the pointer table,
+                                         the crossbar and the f/g elements to
+                                         child_llr_o (4,096 endpoints) and to the
+                                         stage copies (16,750 endpoints, at worst
+                                         -127.0 ps)
+bng_sc_leaf        128,405  +78.9 ps     u = x G registered per candidate; before
+                                         that 122,019 cells and -194.6 ps from
+                                         sel_choice_i to leaf_o (234 endpoints)
+bng_psum           68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
+                                         4 endpoints
+bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
+                                         read port, 4 endpoints
+bng_crc            27,868   +79.4 ps
+bng_sc_ctrl        5,653    +352.2 ps    flag_valid_i to step_valid_o
+bng_list_sort      9,677    +997.7 ps
+bng_chanbuf        77,488   +998.5 ps    decode pointer through the read
+                                         multiplexer of bng_chanbuf_setup to
+                                         dec_labels_o, +1152.1 ps before the
+                                         split of section 1.2
+bng_chanbuf_llr    37,104   +248.4 ps    dec_buf_i through the read multiplexer
+                                         to dec_llr_o
+bng_chanbuf_setup  38,382   +226.7 ps    dec_buf_i through the read multiplexer
+                                         to dec_frozen_o
+=================  =======  ===========  ==========================================
 
 In the block, step_stage_i and rd_chunk_i come from registers of bng_sc_ctrl,
 sel_choice_i from the output register of bng_list_sort, and child_llr_o and
-rd_o lead to flops of the stage copies and the leaf processors. The same paths
-pass in the whole-block runs of sections 3.1 and 3.2. The walk controller's
-label lookup passes alone with a full input budget on labels_i.
+rd_o lead to flops of the stage copies and the leaf processors. dec_buf_i of
+both channel buffer sub-units is the decode pointer register of bng_chanbuf.
+The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
+controller's label lookup passes alone with a full input budget on labels_i.
 
 3.5 Failing Paths
 -----------------
@@ -556,6 +613,9 @@ bng_sc_order      5,196       3,495        20 percent
 ================  ==========  ===========  ===========
 
 The port bits and areas are those of the make synth VARIANT=scan run.
+bng_chanbuf_llr and bng_chanbuf_setup have 4,234 and 4,105 port bits and,
+in make synth TOP=<unit>, 5,504 and 5,315 um2, about nine pins per micron at
+40 percent utilization, so they keep the default.
 
 The final report extracts the parasitics with OpenRCX, propagates the clock
 and writes the files below into ``reports/asap7/<unit>/base``.
@@ -614,36 +674,38 @@ unit, and its worst hold paths at BC are flops that feed back to themselves.
 The units below had no finished layout when this section was written. They
 are laid out one after the other with make pnr in the order given.
 
-================  =======================================================
-Unit              State
-================  =======================================================
-bng_list_sort     not run to the end, routing when this section was written
-bng_sc_ctrl       not run, a first layout at 40 percent utilization was
-                  stopped when the machine ran out of memory in detailed
-                  routing
-bng_sc_lane_copy  not run, waiting
-bng_sched         not run, waiting
-bng_sc_lane_fg    not run, waiting
-bng_crc           not run, waiting
-bng_ratrec        not run, waiting, laid out with no other layout beside it
-bng_sc_order      not run, waiting, laid out with no other layout beside it
-bng_sc_reduce     not run, waiting, laid out with no other layout beside it
-bng_psum          not run, waiting, laid out with no other layout beside it
-================  =======================================================
+=================  =======================================================
+Unit               State
+=================  =======================================================
+bng_list_sort      not run to the end, routing when this section was written
+bng_sc_ctrl        not run, a first layout at 40 percent utilization was
+                   stopped when the machine ran out of memory in detailed
+                   routing
+bng_sc_lane_copy   not run, waiting
+bng_sched          not run, waiting
+bng_sc_lane_fg     not run, waiting
+bng_crc            not run, waiting
+bng_ratrec         not run, waiting, laid out with no other layout beside it
+bng_sc_order       not run, waiting, laid out with no other layout beside it
+bng_sc_reduce      not run, waiting, laid out with no other layout beside it
+bng_psum           not run, waiting, laid out with no other layout beside it
+bng_chanbuf_llr    not run, waiting, laid out with no other layout beside it
+bng_chanbuf_setup  not run, waiting, laid out with no other layout beside it
+=================  =======================================================
 
 4.2 Units Not Laid Out
 ----------------------
 
 The logic below is not laid out, either because it repeats a unit that is or
-because the unit is too large to lay out alone and is not split into
-sub-units. The cell counts are those of the make synth VARIANT=scan run of
-section 3.2, for one core.
+because it is the logic of a larger unit outside its sub-units. The cell
+counts are those of the make synth VARIANT=scan run of section 3.2, for one
+core, except for bng_chanbuf, whose count is from make synth TOP=bng_chanbuf.
 
 ===========================  =======  =========================================
 Logic                        Cells    Reason
 ===========================  =======  =========================================
-bng_chanbuf with its label   77,488   above 60,000 cells, no sub-unit besides
-lookup                                the 5,412-cell label lookup
+bng_chanbuf without its      2,002    laid out only through bng_chanbuf_llr
+sub-units                             and bng_chanbuf_setup
 bng_sc_leaf without its      42,180   laid out only through bng_sc_order and
 sub-units                             bng_sc_reduce
 bng_list without its         10,754   laid out only through bng_list_sort and

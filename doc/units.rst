@@ -27,8 +27,8 @@ bng_sched         pending, running and cancelled occasion sets, occasion number,
                   buffer ownership, job enumeration and covered masks, core
                   credits, end-record sequencing
 bng_ratrec        one job in progress, its combining buffer and frozen-set builder
-bng_core (x2)     two channel buffers with their frozen masks, node labels, K maps
-                  and job descriptors, the SC datapath, list, CRC state and the
+bng_core (x2)     two channel buffers with their frozen masks, node labels and
+                  job descriptors, the SC datapath, list, CRC state and the
                   result register
 bng_dma           result FIFO, record formatter, AXI write master, ring pointers
 ================  ==============================================================
@@ -180,8 +180,8 @@ end record has been queued.
 
 Rate recovery writes into the free channel buffer of the job's core. The core
 chooses which of its two buffers is loaded. load_start_o carries the job
-descriptor and code parameters, so the core can build the K map while LLRs
-arrive. load_done_o carries the frozen mask, and the core then builds the node
+descriptor and code parameters, which the core keeps with the buffer.
+load_done_o carries the frozen mask, and the core then builds the node
 labels. The three strobes go to the core named in job.core only.
 
 A channel word holds CHAN_LLRS (16) channel LLRs. Rate recovery writes each
@@ -273,8 +273,8 @@ count_o                dma>regs    count_inc_t, decode, early, detection
 The core wrapper bng_core instantiates the channel double buffer
 (bng_chanbuf), bng_sc, bng_list and bng_crc. bng_chanbuf holds per buffer the
 512 channel LLRs, the frozen mask, the 1,023 node labels (built by
-bng_sc_label after load_done), the K map (built by bng_crc_kmap after
-load_start) and the core_job_t.
+bng_sc_label after load_done) and the core_job_t. Section 10.4 gives its
+sub-units.
 
 bng_chanbuf presents the buffer being decoded to the datapath as a flat view:
 
@@ -287,7 +287,6 @@ dec_llr_o         chanbuf>sc     512 channel LLRs (llr_t)
 dec_frozen_o      chanbuf>sc     512-bit frozen mask
 dec_labels_o      chanbuf>sc     1,023 node labels (node_label_e), heap order
 dec_job_o         chanbuf>all    core_job_t of the buffer being decoded
-dec_kmap_o        chanbuf>crc    164 entries of INFO_W bits, PI(j)
 dec_release_i     crc>chanbuf    result latched, buffer free
 ================  =============  ========================================
 
@@ -459,3 +458,43 @@ waits. In an unchained operation the entries of inactive slots are zero. In a
 chained operation the entries of inactive parents are zero, and the entries of
 candidates that do not survive are ignored. leaf_o.last is not set when the
 final leaf is RATE0, and bng_crc takes the end of the decode from dec_end_i.
+
+10.4 Channel Buffer Sub-units
+-----------------------------
+
+bng_chanbuf keeps the job descriptors, the buffer states and the load, label
+and decode pointers. The stores of both buffers are placed in the two
+sub-units in the table below.
+
+=================  ==========================================================
+Sub-unit           Content
+=================  ==========================================================
+bng_chanbuf_llr    the 512 channel LLRs of each buffer
+bng_chanbuf_setup  the frozen mask and the 1,023 node labels of each buffer,
+                   and the labeler bng_sc_label
+=================  ==========================================================
+
+Neither sub-unit has a handshake or control state of its own. Every write
+goes to the buffer index given with it, and the decode view shows the buffer
+named by dec_buf_i in the same cycle. The ports below, besides clk_i and
+rst_ni, connect them to bng_chanbuf.
+
+==============  ===  =====  ===================================================
+Port            Dir  Unit   Meaning
+==============  ===  =====  ===================================================
+load_buf_i      in   both   buffer being loaded, the load pointer
+chan_we_i       in   llr    channel word write
+chan_addr_i     in   llr    word address
+chan_data_i     in   llr    chan_word_t
+load_done_i     in   setup  frozen_i is stored in buffer load_buf_i
+frozen_i        in   setup  512-bit frozen mask
+label_start_i   in   setup  labeler start, one cycle after load_done_i
+label_buf_i     in   setup  buffer being labeled, held until label_done_o
+label_n_log2_i  in   setup  code length of that buffer's job
+label_done_o    out  setup  labels are stored in buffer label_buf_i at the
+                            end of this cycle
+dec_buf_i       in   both   buffer of the decode view, the decode pointer
+dec_llr_o       out  llr    512 channel LLRs (llr_t) of buffer dec_buf_i
+dec_frozen_o    out  setup  frozen mask of buffer dec_buf_i
+dec_labels_o    out  setup  node labels (node_label_e) of buffer dec_buf_i
+==============  ===  =====  ===================================================

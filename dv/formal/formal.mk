@@ -32,13 +32,13 @@ formal-faults:
 
 # Outside CI. The rtl/ of CHANBUF_REF is taken from git into the build folder
 # and eqy proves this tree's bng_chanbuf equal to it, cycle for cycle at the
-# ports. The default is the last commit before the unit was split into
+# ports. The default is a commit from before the unit was split into
 # bng_chanbuf_llr and bng_chanbuf_setup. A gold port left unmatched would go
 # unchecked, so it fails the run like an unproved partition.
 CHANBUF_REF     ?= 5fc9db84012502fede790019d5d783350d8714cd
 CHANBUF_BUILD   := $(BUILD)/eqy-chanbuf
 CHANBUF_JOBS    ?= 2
-CHANBUF_TIMEOUT ?= 3600
+CHANBUF_TIMEOUT ?= 10800
 
 .PHONY: eqy-chanbuf
 
