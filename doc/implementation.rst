@@ -113,20 +113,23 @@ descriptors, the channel LLRs
 and frozen masks of both
 buffers, and the labeler's
 inputs and done flag
-labels_q.0: the node labels of  not proved. SAT stopped at its 300 s limit on
-both buffers and the            3.5 million variables, and abc pdr had not
-labeler's 3,069 output bits     finished when the run was stopped
+labels_q.0: the node labels of  not proved by eqy. SAT stopped at its 300 s
+both buffers and the            limit on 3.5 million variables, and abc pdr
+labeler's 3,069 output bits     had no result after 38 minutes. Proved outside
+                                eqy with Yosys (equiv_make, equiv_simple -seq
+                                2, equiv_induct -seq 2), all 9,209 equivalence
+                                points, in 5 minutes
 ==============================  ==============================================
 
 The run was made with make eqy-chanbuf on a machine at a load of about 30,
 where reading, partitioning and the first 15 partitions took the one hour the
 target then allowed. The remaining partitions were run from the same work
-folder with its strategies.mk. The proof is therefore not complete. The
-accuracy figures measured on the core before the split will stand for the
-core after it once the two are proved equal. Until then the evidence is make
-test-core, whose decodes of the split core are bit exact against the
-fixed-point model, and make core-cycles, which gives the same cycle counts as
-before the split.
+folder with its strategies.mk. The last partition was taken from eqy's own
+partition file and proved with the Yosys passes named in the table, which
+make eqy-chanbuf does not run, so the target alone does not complete the
+proof. With every partition proved, the two versions are equal. Accuracy
+figures measured on the core before the split stand for the core after it
+because the two are proved equal.
 
 2. Constraints
 ==============
