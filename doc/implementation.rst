@@ -413,148 +413,153 @@ whole-block run. The whole ue build meets every path with at least +195.0 ps
 its parent, has far less than its real budget when it is synthesized alone, so
 its alone figure can be negative. Slack is in picoseconds.
 
-================  ==================  ===================  ==========================  =============  ======
-Unit              Inputs              Outputs              Reason                      Slack          Method
-================  ==================  ===================  ==========================  =============  ======
-bng_top           psel_i, penable_i,  prdata_o, pslverr_o  through bng_regs, as below  block +331.4   ports
-                  pwrite_i                                                             to prdata_o
-bng_top           s_axis_tuser_i      s_axis_tready_o      through bng_ingress, as     front end      ports
-                                                           below                       +348.4
-bng_ingress       s_axis_tuser_i,     s_axis_tready_o      a first beat is held while  alone +345.5   synth
-                  owned_i                                  its own buffer is owned or
-                                                           valid, as the interface
-                                                           specification gives
-bng_ingress       s_axis_tvalid_i,    fill_start_o         bng_sched must see a first  alone +235.4   synth
-                  s_axis_tuser_i,                          beat in the cycle it is
-                  owned_i                                  accepted, because the beat
-                                                           wins over an occasion
-                                                           start decided in that
-                                                           cycle (section 3.5)
-bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +143.0   synth
-                  pwrite_i,           discard_o,           the edge that completes     block +791.7
-                  pwdata_i,           go_buffer_o,         it, so its strobes are      to
-                  go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
-                  axi_idle_i,         ring_reset_o         phase. bng_top registers
-                  dma_idle_i                               GO, ABORT and DISCARD
-bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +290.1   synth
-                  pwrite_i,                                is decided on the state of
-                  go_full_i,                               the cycle it would take
-                  axi_idle_i,                              effect in
-                  dma_idle_i
-bng_regs          psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
-                  pwrite_i                                                             block +331.4
-bng_dma           ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
-                  ring_size_i,
-                  ring_watermark_i
-bng_dma           ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
-                  ring_size_i
-bng_dma           result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
-                  result_i,           end_ready_o          handshakes. A result
-                  end_valid_i                              without a detection needs
-                                                           no FIFO slot
-bng_dma_format    result_i, end_i,    record_o             record layout on the write  alone +211.4   synth
-                  is_end_i, core_i                         data of the record FIFO
-bng_sched         go_i, abort_i,      valid_clear_o        a start consumes its        alone +247.2   synth
-                  discard_i,                               buffer's valid flag at the
-                  valid_i,                                 edge that starts it, and a
-                  filling_i,                               first beat in that cycle
-                  fill_start_i                             wins over the start.
-                                                           STATUS shows the buffer
-                                                           owned and no longer valid
-                                                           from the same edge
-bng_sched_endq    end_ready_i         emit_o,              the queue pops in the       alone +282.8   synth
-                                      emit_cancelled_o,    cycle bng_dma takes the     parent +247.2
-                                      emit_skipped_jobs_o  end record
-bng_sched_enum    job_ready_i,        offer_o              the next job is offered in  alone +248.6   synth
-                  flush_i                                  the cycle rate recovery     parent +247.2
-                                                           takes the last one
-bng_sched_scan    job_ready_i,        offer_o              as bng_sched_enum (scan     alone +126.8   synth
-                  flush_i, issue_i,                        build)
-                  start_i
-bng_ratrec_code   setup_take_i        job_ready_o          the job slot is refilled    alone +299.4   synth
-                                                           in the cycle its set-up is  parent +913.2
-                                                           taken. A registered ready
-                                                           costs a cycle per job
-bng_ratrec_deint  enable_i,           pick_o, pick_last_o  the next word is picked in  alone -491.2   synth
-                  last_enable_i,                           the cycle it is enabled.    parent +913.2
-                  n_log2_i                                 n_log2_i is a register of
-                                                           bng_ratrec
-bng_ratrec_deint  words_i, n_log2_i,  data_o               read port of the combining  alone -276.2   synth
-                  zero_below_i,                            buffer, whose flops are in  parent +913.2
-                  max_from_i                               bng_ratrec_combine, into
-                                                           the channel buffer
-bng_sc            flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
-                  all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
-                  list_req_ready_i,   psum_level_o,
-                  sel_valid_i, sel_i  psum_leaf_log_o
-bng_sc            sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as     not timed      ports
-                                      leaf_o               below
-bng_sc            dec_ready_i         dec_start_o          through bng_sc_ctrl, as     not timed      ports
-                                                           below
-bng_sc_ctrl       flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
-                  all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
-                  leaf_ready_i                             step in the cycle they      into bng_psum
-                                                           arrive. A registered stop
-                                                           issues steps late or one
-                                                           too many
-bng_sc_ctrl       dec_ready_i         dec_start_o          a decode starts in the      alone +389.2   synth
-                                                           cycle its channel buffer
-                                                           is ready
-bng_sc_lanes      step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
-                  step_chunk_i,                            cycle from the step         block +225.5
-                  step_root_i,                             registers of bng_sc_ctrl    into
-                  step_right_i,                            through the stage read,     bng_sc_order,
-                  n_log2_i,                                the crossbar and the f/g    +381.9 into
-                  chan_llr_i, beta_i                       elements into the stage     the stage
-                                                           copies and the leaf         copies
-bng_sc_lane_copy  step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
-                  step_chunk_i                             copy, the first part of     block +225.5
-                                                           the node step               into
-                                                                                       bng_sc_order
-bng_sc_lane_fg    every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
-                                                           f/g elements of the node    block +225.5
-                                                           step                        into
-                                                                                       bng_sc_order
-bng_sc_leaf       sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
-                  sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
-                  sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
-                  step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
-                  step_leaf_i,        psum_x_o,            specifies, and a rate-0     to psum_we_o
-                  step_kind_i,        psum_level_o,        leaf writes its zeros with
-                  step_last_i,        psum_leaf_log_o      its last step
-                  step_stage_i,
-                  leaf_level_i,
-                  leaf_final_i
-bng_sc_leaf       list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +383.0   synth
-                  step_kind_i                              its request register frees
-bng_list          list_req_i          list_req_ready_o     a chained request is taken  alone +392.1   synth
-                                                           in the broadcast cycle, so
-                                                           that rounds issue every
-                                                           second cycle
-bng_list          psum_rd_stage_i,    psum_rd_o            read port of bng_psum, as   alone +138.3   synth
-                  psum_rd_chunk_i                          below
-bng_psum          rd_stage_i,         rd_o                 read port of the partial    alone +171.5   synth
-                  rd_chunk_i                               sums into the g elements    parent +138.4
-bng_crc_queue     leaf_valid_i,       visit_o, first_o,    a leaf that finds the       alone +194.4   synth
-                  leaf_count_i,       idle_o, count_o,     queue empty is checked in   parent +79.4
-                  leaf_u_i,           u_o, parent_o,       the cycle it arrives, so
-                  sel_valid_i,        active_o             the walk waits less for
-                  sel_parent_i,                            the CRC answer
-                  sel_active_i
-bng_crc_table     visit_i, count_i    take_o, taken_o      lanes of the leaf being     alone +168.5   synth
-                                                           checked, one stage with     parent +79.4
-                                                           bng_crc_queue
-bng_crc_paths     chosen_i            chosen_row_o,        read port of the per-path   alone +204.1   synth
-                                      chosen_mask_o        rows at the final choice    parent +79.4
-bng_sc_label      frozen_i, n_log2_i  labels_o             node labels between flops   alone +67.8    synth
-                                                           of bng_chanbuf              parent
-                                                                                       +1121.6
-bng_rntirec       result_i,           result_o,            margin filter on the        alone +43.7    synth
-                  residue_i,          result_valid_o,      registered core result,
-                  result_valid_i,     result_ready_o       with valid and ready
-                  result_ready_i                           passed through (scan
-                                                           build)
-================  ==================  ===================  ==========================  =============  ======
+=================  ==================  ===================  ==========================  =============  ======
+Unit               Inputs              Outputs              Reason                      Slack          Method
+=================  ==================  ===================  ==========================  =============  ======
+bng_top            psel_i, penable_i,  prdata_o, pslverr_o  through bng_regs, as below  block +331.4   ports
+                   pwrite_i                                                             to prdata_o
+bng_top            s_axis_tuser_i      s_axis_tready_o      through bng_ingress, as     front end      ports
+                                                            below                       +348.4
+bng_ingress        s_axis_tuser_i,     s_axis_tready_o      a first beat is held while  alone +345.5   synth
+                   owned_i                                  its own buffer is owned or
+                                                            valid, as the interface
+                                                            specification gives
+bng_ingress        s_axis_tvalid_i,    fill_start_o         bng_sched must see a first  alone +235.4   synth
+                   s_axis_tuser_i,                          beat in the cycle it is
+                   owned_i                                  accepted, because the beat
+                                                            wins over an occasion
+                                                            start decided in that
+                                                            cycle (section 3.5)
+bng_regs           psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +143.0   synth
+                   pwrite_i,           discard_o,           the edge that completes     block +791.7
+                   pwdata_i,           go_buffer_o,         it, so its strobes are      to
+                   go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
+                   axi_idle_i,         ring_reset_o         phase. bng_top registers
+                   dma_idle_i                               GO, ABORT and DISCARD
+bng_regs           psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +290.1   synth
+                   pwrite_i,                                is decided on the state of
+                   go_full_i,                               the cycle it would take
+                   axi_idle_i,                              effect in
+                   dma_idle_i
+bng_regs           psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
+                   pwrite_i                                                             block +331.4
+bng_dma            ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
+                   ring_size_i,
+                   ring_watermark_i
+bng_dma            ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
+                   ring_size_i
+bng_dma            result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
+                   result_i,           end_ready_o          handshakes. A result
+                   end_valid_i                              without a detection needs
+                                                            no FIFO slot
+bng_dma_format     result_i, end_i,    record_o             record layout on the write  alone +211.4   synth
+                   is_end_i, core_i                         data of the record FIFO
+bng_sched          go_i, abort_i,      valid_clear_o        a start consumes its        alone +247.2   synth
+                   discard_i,                               buffer's valid flag at the
+                   valid_i,                                 edge that starts it, and a
+                   filling_i,                               first beat in that cycle
+                   fill_start_i                             wins over the start.
+                                                            STATUS shows the buffer
+                                                            owned and no longer valid
+                                                            from the same edge
+bng_sched_endq     end_ready_i         emit_o,              the queue pops in the       alone +282.8   synth
+                                       emit_cancelled_o,    cycle bng_dma takes the     parent +247.2
+                                       emit_skipped_jobs_o  end record
+bng_sched_enum     job_ready_i,        offer_o              the next job is offered in  alone +248.6   synth
+                   flush_i                                  the cycle rate recovery     parent +247.2
+                                                            takes the last one
+bng_sched_scan     job_ready_i,        offer_o              as bng_sched_enum (scan     alone +126.8   synth
+                   flush_i, issue_i,                        build)
+                   start_i
+bng_ratrec_code    setup_take_i        job_ready_o          the job slot is refilled    alone +299.4   synth
+                                                            in the cycle its set-up is  parent +913.2
+                                                            taken. A registered ready
+                                                            costs a cycle per job
+bng_ratrec_deint   enable_i,           pick_o, pick_last_o  the next word is picked in  alone -491.2   synth
+                   last_enable_i,                           the cycle it is enabled.    parent +913.2
+                   n_log2_i                                 n_log2_i is a register of
+                                                            bng_ratrec
+bng_ratrec_deint   words_i, n_log2_i,  data_o               read port of the combining  alone -276.2   synth
+                   zero_below_i,                            buffer, whose flops are in  parent +913.2
+                   max_from_i                               bng_ratrec_combine, into
+                                                            the channel buffer
+bng_sc             flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
+                   all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
+                   list_req_ready_i,   psum_level_o,
+                   sel_valid_i, sel_i  psum_leaf_log_o
+bng_sc             sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as     not timed      ports
+                                       leaf_o               below
+bng_sc             dec_ready_i         dec_start_o          through bng_sc_ctrl, as     not timed      ports
+                                                            below
+bng_sc_ctrl        flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
+                   all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
+                   leaf_ready_i                             step in the cycle they      into bng_psum
+                                                            arrive. A registered stop
+                                                            issues steps late or one
+                                                            too many
+bng_sc_ctrl        dec_ready_i         dec_start_o          a decode starts in the      alone +389.2   synth
+                                                            cycle its channel buffer
+                                                            is ready
+bng_sc_lanes       step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
+                   step_chunk_i,                            cycle from the step         block +225.5
+                   step_root_i,                             registers of bng_sc_ctrl    into
+                   step_right_i,                            through the stage read,     bng_sc_order,
+                   n_log2_i,                                the crossbar and the f/g    +381.9 into
+                   chan_llr_i, beta_i                       elements into the stage     the stage
+                                                            copies and the leaf         copies
+bng_sc_lane_copy   step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
+                   step_chunk_i                             copy, the first part of     block +225.5
+                                                            the node step               into
+                                                                                        bng_sc_order
+bng_sc_lane_fg     every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
+                                                            f/g elements of the node    block +225.5
+                                                            step                        into
+                                                                                        bng_sc_order
+bng_sc_leaf        sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
+                   sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
+                   sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
+                   step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
+                   step_leaf_i,        psum_x_o,            specifies, and a rate-0     to psum_we_o
+                   step_kind_i,        psum_level_o,        leaf writes its zeros with
+                   step_last_i,        psum_leaf_log_o      its last step
+                   step_stage_i,
+                   leaf_level_i,
+                   leaf_final_i
+bng_sc_leaf        list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +383.0   synth
+                   step_kind_i                              its request register frees
+bng_list           list_req_i          list_req_ready_o     a chained request is taken  alone +392.1   synth
+                                                            in the broadcast cycle, so
+                                                            that rounds issue every
+                                                            second cycle
+bng_list           psum_rd_stage_i,    psum_rd_o            read port of bng_psum, as   alone +138.3   synth
+                   psum_rd_chunk_i                          below
+bng_psum           rd_stage_i,         rd_o                 read port of the partial    alone +171.5   synth
+                   rd_chunk_i                               sums into the g elements    parent +138.4
+bng_crc_queue      leaf_valid_i,       visit_o, first_o,    a leaf that finds the       alone +194.4   synth
+                   leaf_count_i,       idle_o, count_o,     queue empty is checked in   parent +79.4
+                   leaf_u_i,           u_o, parent_o,       the cycle it arrives, so
+                   sel_valid_i,        active_o             the walk waits less for
+                   sel_parent_i,                            the CRC answer
+                   sel_active_i
+bng_crc_table      visit_i, count_i    take_o, taken_o      lanes of the leaf being     alone +168.5   synth
+                                                            checked, one stage with     parent +79.4
+                                                            bng_crc_queue
+bng_crc_paths      chosen_i            chosen_row_o,        read port of the per-path   alone +204.1   synth
+                                       chosen_mask_o        rows at the final choice    parent +79.4
+bng_sc_label       frozen_i, n_log2_i  labels_o             node labels between flops   alone +67.8    synth
+                                                            of bng_chanbuf_setup        parent +226.7
+bng_chanbuf_llr    dec_buf_i           dec_llr_o            decode view of the buffer   alone +248.5   synth
+                                                            named by the decode         parent +998.5
+                                                            pointer register of
+                                                            bng_chanbuf
+bng_chanbuf_setup  dec_buf_i           dec_frozen_o,        the same for the frozen     alone +226.7   synth
+                                       dec_labels_o         masks and node labels       parent +998.5
+bng_rntirec        result_i,           result_o,            margin filter on the        alone +43.7    synth
+                   residue_i,          result_valid_o,      registered core result,
+                   result_valid_i,     result_ready_o       with valid and ready
+                   result_ready_i                           passed through (scan
+                                                            build)
+=================  ==================  ===================  ==========================  =============  ======
 
 Three of the paths are not needed. Registering watermark_o in bng_dma delays
 IRQ_STATUS.WATERMARK by one cycle and is listed in the known issues.
