@@ -79,6 +79,58 @@ ended in a segmentation fault of ABC. The split leaves the logic unchanged and
 the same script maps all sixteen modules, so no lighter script is needed.
 make synth TOP=bng_sc_lanes then finishes in 11 minutes with a peak of 1.2 GB.
 
+1.2 Channel Buffers
+-------------------
+
+Written as one module, bng_chanbuf was 77,488 cells, above the 60,000 cells
+that a layout can take on the machines used here. It is split along its
+stores. bng_chanbuf_llr holds the channel LLRs of both buffers, and
+bng_chanbuf_setup holds their frozen masks and node labels together with the
+labeler. The job descriptors, buffer states and pointers stay in bng_chanbuf.
+Each store keeps its own read multiplexer, so every bit of the decode view
+crosses one module port, and neither sub-unit has more than 4,234 port bits.
+One sub-unit per buffer would have left the read multiplexer in bng_chanbuf,
+with the 15,790 bits of both buffers on its inputs.
+
+make eqy-chanbuf proves bng_chanbuf equal, cycle for cycle at its ports, to
+its version at the commit named by CHANBUF_REF. The rtl/ of that commit is
+taken from git into the build folder, and eqy matches ports and registers by
+name, with the stores and the labeler followed into their sub-units. The
+labeler's ports are matched as well, and its 3,069 output bits are bound into
+one partition. A failed, undecided or timed-out partition, or a port left
+unmatched, fails the target.
+
+The table below gives the run made here against commit
+5fc9db84012502fede790019d5d783350d8714cd, whose core sources are the same as
+those of the commit the split was made on.
+
+==============================  ==============================================
+Partitions                      Result
+==============================  ==============================================
+25 of 26: every port, the       proved by SAT induction at depth 2
+pointers, states and job
+descriptors, the channel LLRs
+and frozen masks of both
+buffers, and the labeler's
+inputs and done flag
+labels_q.0: the node labels of  not proved by eqy. SAT stopped at its 300 s
+both buffers and the            limit on 3.5 million variables, and abc pdr
+labeler's 3,069 output bits     had no result after 38 minutes. Proved outside
+                                eqy with Yosys (equiv_make, equiv_simple -seq
+                                2, equiv_induct -seq 2), all 9,209 equivalence
+                                points, in 5 minutes
+==============================  ==============================================
+
+The run was made with make eqy-chanbuf on a machine at a load of about 30,
+where reading, partitioning and the first 15 partitions took the one hour the
+target then allowed. The remaining partitions were run from the same work
+folder with its strategies.mk. The last partition was taken from eqy's own
+partition file and proved with the Yosys passes named in the table, which
+make eqy-chanbuf does not run, so the target alone does not complete the
+proof. With every partition proved, the two versions are equal. Accuracy
+figures measured on the core before the split stand for the core after it
+because the two are proved equal.
+
 2. Constraints
 ==============
 
@@ -247,32 +299,40 @@ by flops or drive flops. A path from an input to an output then has 20 percent
 of the period left. The table below gives the unit runs and, where they fail,
 the ports whose budgets overstate the real driver.
 
-=============  =======  ===========  ==========================================
-Unit           Cells    Worst slack  Limiting path
-=============  =======  ===========  ==========================================
-bng_sc_lanes   351,897  -1047.7 ps   step_stage_i through the pointer table,
-                                     the crossbar and the f/g elements to
-                                     child_llr_o (4,096 endpoints) and to the
-                                     stage copies (16,750 endpoints, at worst
-                                     -127.0 ps)
-bng_sc_leaf    128,405  +78.9 ps     u = x G registered per candidate; before
-                                     that 122,019 cells and -194.6 ps from
-                                     sel_choice_i to leaf_o (234 endpoints)
-bng_psum       68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
-                                     4 endpoints
-bng_list       88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
-                                     read port, 4 endpoints
-bng_crc        27,868   +79.4 ps
-bng_sc_ctrl    5,653    +352.2 ps    flag_valid_i to step_valid_o
-bng_list_sort  9,677    +997.7 ps
-bng_chanbuf    77,488   +1152.1 ps
-=============  =======  ===========  ==========================================
+=================  =======  ===========  ==========================================
+Unit               Cells    Worst slack  Limiting path
+=================  =======  ===========  ==========================================
+bng_sc_lanes       351,897  -1047.7 ps   step_stage_i through the pointer table,
+                                         the crossbar and the f/g elements to
+                                         child_llr_o (4,096 endpoints) and to the
+                                         stage copies (16,750 endpoints, at worst
+                                         -127.0 ps)
+bng_sc_leaf        128,405  +78.9 ps     u = x G registered per candidate; before
+                                         that 122,019 cells and -194.6 ps from
+                                         sel_choice_i to leaf_o (234 endpoints)
+bng_psum           68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
+                                         4 endpoints
+bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
+                                         read port, 4 endpoints
+bng_crc            27,868   +79.4 ps
+bng_sc_ctrl        5,653    +352.2 ps    flag_valid_i to step_valid_o
+bng_list_sort      9,677    +997.7 ps
+bng_chanbuf        77,488   +998.5 ps    decode pointer through the read
+                                         multiplexer of bng_chanbuf_setup to
+                                         dec_labels_o, +1152.1 ps before the
+                                         split of section 1.2
+bng_chanbuf_llr    37,104   +248.4 ps    dec_buf_i through the read multiplexer
+                                         to dec_llr_o
+bng_chanbuf_setup  38,382   +226.7 ps    dec_buf_i through the read multiplexer
+                                         to dec_frozen_o
+=================  =======  ===========  ==========================================
 
 In the block, step_stage_i and rd_chunk_i come from registers of bng_sc_ctrl,
 sel_choice_i from the output register of bng_list_sort, and child_llr_o and
-rd_o lead to flops of the stage copies and the leaf processors. The same paths
-pass in the whole-block runs of sections 3.1 and 3.2. The walk controller's
-label lookup passes alone with a full input budget on labels_i.
+rd_o lead to flops of the stage copies and the leaf processors. dec_buf_i of
+both channel buffer sub-units is the decode pointer register of bng_chanbuf.
+The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
+controller's label lookup passes alone with a full input budget on labels_i.
 
 3.5 Failing Paths
 -----------------
@@ -353,148 +413,153 @@ whole-block run. The whole ue build meets every path with at least +195.0 ps
 its parent, has far less than its real budget when it is synthesized alone, so
 its alone figure can be negative. Slack is in picoseconds.
 
-================  ==================  ===================  ==========================  =============  ======
-Unit              Inputs              Outputs              Reason                      Slack          Method
-================  ==================  ===================  ==========================  =============  ======
-bng_top           psel_i, penable_i,  prdata_o, pslverr_o  through bng_regs, as below  block +331.4   ports
-                  pwrite_i                                                             to prdata_o
-bng_top           s_axis_tuser_i      s_axis_tready_o      through bng_ingress, as     front end      ports
-                                                           below                       +348.4
-bng_ingress       s_axis_tuser_i,     s_axis_tready_o      a first beat is held while  alone +345.5   synth
-                  owned_i                                  its own buffer is owned or
-                                                           valid, as the interface
-                                                           specification gives
-bng_ingress       s_axis_tvalid_i,    fill_start_o         bng_sched must see a first  alone +235.4   synth
-                  s_axis_tuser_i,                          beat in the cycle it is
-                  owned_i                                  accepted, because the beat
-                                                           wins over an occasion
-                                                           start decided in that
-                                                           cycle (section 3.5)
-bng_regs          psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +143.0   synth
-                  pwrite_i,           discard_o,           the edge that completes     block +791.7
-                  pwdata_i,           go_buffer_o,         it, so its strobes are      to
-                  go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
-                  axi_idle_i,         ring_reset_o         phase. bng_top registers
-                  dma_idle_i                               GO, ABORT and DISCARD
-bng_regs          psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +290.1   synth
-                  pwrite_i,                                is decided on the state of
-                  go_full_i,                               the cycle it would take
-                  axi_idle_i,                              effect in
-                  dma_idle_i
-bng_regs          psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
-                  pwrite_i                                                             block +331.4
-bng_dma           ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
-                  ring_size_i,
-                  ring_watermark_i
-bng_dma           ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
-                  ring_size_i
-bng_dma           result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
-                  result_i,           end_ready_o          handshakes. A result
-                  end_valid_i                              without a detection needs
-                                                           no FIFO slot
-bng_dma_format    result_i, end_i,    record_o             record layout on the write  alone +211.4   synth
-                  is_end_i, core_i                         data of the record FIFO
-bng_sched         go_i, abort_i,      valid_clear_o        a start consumes its        alone +247.2   synth
-                  discard_i,                               buffer's valid flag at the
-                  valid_i,                                 edge that starts it, and a
-                  filling_i,                               first beat in that cycle
-                  fill_start_i                             wins over the start.
-                                                           STATUS shows the buffer
-                                                           owned and no longer valid
-                                                           from the same edge
-bng_sched_endq    end_ready_i         emit_o,              the queue pops in the       alone +282.8   synth
-                                      emit_cancelled_o,    cycle bng_dma takes the     parent +247.2
-                                      emit_skipped_jobs_o  end record
-bng_sched_enum    job_ready_i,        offer_o              the next job is offered in  alone +248.6   synth
-                  flush_i                                  the cycle rate recovery     parent +247.2
-                                                           takes the last one
-bng_sched_scan    job_ready_i,        offer_o              as bng_sched_enum (scan     alone +126.8   synth
-                  flush_i, issue_i,                        build)
-                  start_i
-bng_ratrec_code   setup_take_i        job_ready_o          the job slot is refilled    alone +299.4   synth
-                                                           in the cycle its set-up is  parent +913.2
-                                                           taken. A registered ready
-                                                           costs a cycle per job
-bng_ratrec_deint  enable_i,           pick_o, pick_last_o  the next word is picked in  alone -491.2   synth
-                  last_enable_i,                           the cycle it is enabled.    parent +913.2
-                  n_log2_i                                 n_log2_i is a register of
-                                                           bng_ratrec
-bng_ratrec_deint  words_i, n_log2_i,  data_o               read port of the combining  alone -276.2   synth
-                  zero_below_i,                            buffer, whose flops are in  parent +913.2
-                  max_from_i                               bng_ratrec_combine, into
-                                                           the channel buffer
-bng_sc            flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
-                  all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
-                  list_req_ready_i,   psum_level_o,
-                  sel_valid_i, sel_i  psum_leaf_log_o
-bng_sc            sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as     not timed      ports
-                                      leaf_o               below
-bng_sc            dec_ready_i         dec_start_o          through bng_sc_ctrl, as     not timed      ports
-                                                           below
-bng_sc_ctrl       flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
-                  all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
-                  leaf_ready_i                             step in the cycle they      into bng_psum
-                                                           arrive. A registered stop
-                                                           issues steps late or one
-                                                           too many
-bng_sc_ctrl       dec_ready_i         dec_start_o          a decode starts in the      alone +389.2   synth
-                                                           cycle its channel buffer
-                                                           is ready
-bng_sc_lanes      step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
-                  step_chunk_i,                            cycle from the step         block +225.5
-                  step_root_i,                             registers of bng_sc_ctrl    into
-                  step_right_i,                            through the stage read,     bng_sc_order,
-                  n_log2_i,                                the crossbar and the f/g    +381.9 into
-                  chan_llr_i, beta_i                       elements into the stage     the stage
-                                                           copies and the leaf         copies
-bng_sc_lane_copy  step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
-                  step_chunk_i                             copy, the first part of     block +225.5
-                                                           the node step               into
-                                                                                       bng_sc_order
-bng_sc_lane_fg    every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
-                                                           f/g elements of the node    block +225.5
-                                                           step                        into
-                                                                                       bng_sc_order
-bng_sc_leaf       sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
-                  sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
-                  sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
-                  step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
-                  step_leaf_i,        psum_x_o,            specifies, and a rate-0     to psum_we_o
-                  step_kind_i,        psum_level_o,        leaf writes its zeros with
-                  step_last_i,        psum_leaf_log_o      its last step
-                  step_stage_i,
-                  leaf_level_i,
-                  leaf_final_i
-bng_sc_leaf       list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +383.0   synth
-                  step_kind_i                              its request register frees
-bng_list          list_req_i          list_req_ready_o     a chained request is taken  alone +392.1   synth
-                                                           in the broadcast cycle, so
-                                                           that rounds issue every
-                                                           second cycle
-bng_list          psum_rd_stage_i,    psum_rd_o            read port of bng_psum, as   alone +138.3   synth
-                  psum_rd_chunk_i                          below
-bng_psum          rd_stage_i,         rd_o                 read port of the partial    alone +171.5   synth
-                  rd_chunk_i                               sums into the g elements    parent +138.4
-bng_crc_queue     leaf_valid_i,       visit_o, first_o,    a leaf that finds the       alone +194.4   synth
-                  leaf_count_i,       idle_o, count_o,     queue empty is checked in   parent +79.4
-                  leaf_u_i,           u_o, parent_o,       the cycle it arrives, so
-                  sel_valid_i,        active_o             the walk waits less for
-                  sel_parent_i,                            the CRC answer
-                  sel_active_i
-bng_crc_table     visit_i, count_i    take_o, taken_o      lanes of the leaf being     alone +168.5   synth
-                                                           checked, one stage with     parent +79.4
-                                                           bng_crc_queue
-bng_crc_paths     chosen_i            chosen_row_o,        read port of the per-path   alone +204.1   synth
-                                      chosen_mask_o        rows at the final choice    parent +79.4
-bng_sc_label      frozen_i, n_log2_i  labels_o             node labels between flops   alone +67.8    synth
-                                                           of bng_chanbuf              parent
-                                                                                       +1121.6
-bng_rntirec       result_i,           result_o,            margin filter on the        alone +43.7    synth
-                  residue_i,          result_valid_o,      registered core result,
-                  result_valid_i,     result_ready_o       with valid and ready
-                  result_ready_i                           passed through (scan
-                                                           build)
-================  ==================  ===================  ==========================  =============  ======
+=================  ==================  ===================  ==========================  =============  ======
+Unit               Inputs              Outputs              Reason                      Slack          Method
+=================  ==================  ===================  ==========================  =============  ======
+bng_top            psel_i, penable_i,  prdata_o, pslverr_o  through bng_regs, as below  block +331.4   ports
+                   pwrite_i                                                             to prdata_o
+bng_top            s_axis_tuser_i      s_axis_tready_o      through bng_ingress, as     front end      ports
+                                                            below                       +348.4
+bng_ingress        s_axis_tuser_i,     s_axis_tready_o      a first beat is held while  alone +345.5   synth
+                   owned_i                                  its own buffer is owned or
+                                                            valid, as the interface
+                                                            specification gives
+bng_ingress        s_axis_tvalid_i,    fill_start_o         bng_sched must see a first  alone +235.4   synth
+                   s_axis_tuser_i,                          beat in the cycle it is
+                   owned_i                                  accepted, because the beat
+                                                            wins over an occasion
+                                                            start decided in that
+                                                            cycle (section 3.5)
+bng_regs           psel_i, penable_i,  go_o, abort_o,       a write takes effect at     alone +143.0   synth
+                   pwrite_i,           discard_o,           the edge that completes     block +791.7
+                   pwdata_i,           go_buffer_o,         it, so its strobes are      to
+                   go_full_i,          go_reuse_o,          decoded in the access       ring_reset_o
+                   axi_idle_i,         ring_reset_o         phase. bng_top registers
+                   dma_idle_i                               GO, ABORT and DISCARD
+bng_regs           psel_i, penable_i,  pslverr_o            a refused GO or ring write  alone +290.1   synth
+                   pwrite_i,                                is decided on the state of
+                   go_full_i,                               the cycle it would take
+                   axi_idle_i,                              effect in
+                   dma_idle_i
+bng_regs           psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
+                   pwrite_i                                                             block +331.4
+bng_dma            ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
+                   ring_size_i,
+                   ring_watermark_i
+bng_dma            ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
+                   ring_size_i
+bng_dma            result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
+                   result_i,           end_ready_o          handshakes. A result
+                   end_valid_i                              without a detection needs
+                                                            no FIFO slot
+bng_dma_format     result_i, end_i,    record_o             record layout on the write  alone +211.4   synth
+                   is_end_i, core_i                         data of the record FIFO
+bng_sched          go_i, abort_i,      valid_clear_o        a start consumes its        alone +247.2   synth
+                   discard_i,                               buffer's valid flag at the
+                   valid_i,                                 edge that starts it, and a
+                   filling_i,                               first beat in that cycle
+                   fill_start_i                             wins over the start.
+                                                            STATUS shows the buffer
+                                                            owned and no longer valid
+                                                            from the same edge
+bng_sched_endq     end_ready_i         emit_o,              the queue pops in the       alone +282.8   synth
+                                       emit_cancelled_o,    cycle bng_dma takes the     parent +247.2
+                                       emit_skipped_jobs_o  end record
+bng_sched_enum     job_ready_i,        offer_o              the next job is offered in  alone +248.6   synth
+                   flush_i                                  the cycle rate recovery     parent +247.2
+                                                            takes the last one
+bng_sched_scan     job_ready_i,        offer_o              as bng_sched_enum (scan     alone +126.8   synth
+                   flush_i, issue_i,                        build)
+                   start_i
+bng_ratrec_code    setup_take_i        job_ready_o          the job slot is refilled    alone +299.4   synth
+                                                            in the cycle its set-up is  parent +913.2
+                                                            taken. A registered ready
+                                                            costs a cycle per job
+bng_ratrec_deint   enable_i,           pick_o, pick_last_o  the next word is picked in  alone -491.2   synth
+                   last_enable_i,                           the cycle it is enabled.    parent +913.2
+                   n_log2_i                                 n_log2_i is a register of
+                                                            bng_ratrec
+bng_ratrec_deint   words_i, n_log2_i,  data_o               read port of the combining  alone -276.2   synth
+                   zero_below_i,                            buffer, whose flops are in  parent +913.2
+                   max_from_i                               bng_ratrec_combine, into
+                                                            the channel buffer
+bng_sc             flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
+                   all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
+                   list_req_ready_i,   psum_level_o,
+                   sel_valid_i, sel_i  psum_leaf_log_o
+bng_sc             sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf, as     not timed      ports
+                                       leaf_o               below
+bng_sc             dec_ready_i         dec_start_o          through bng_sc_ctrl, as     not timed      ports
+                                                            below
+bng_sc_ctrl        flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
+                   all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
+                   leaf_ready_i                             step in the cycle they      into bng_psum
+                                                            arrive. A registered stop
+                                                            issues steps late or one
+                                                            too many
+bng_sc_ctrl        dec_ready_i         dec_start_o          a decode starts in the      alone +389.2   synth
+                                                            cycle its channel buffer
+                                                            is ready
+bng_sc_lanes       step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
+                   step_chunk_i,                            cycle from the step         block +225.5
+                   step_root_i,                             registers of bng_sc_ctrl    into
+                   step_right_i,                            through the stage read,     bng_sc_order,
+                   n_log2_i,                                the crossbar and the f/g    +381.9 into
+                   chan_llr_i, beta_i                       elements into the stage     the stage
+                                                            copies and the leaf         copies
+bng_sc_lane_copy   step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
+                   step_chunk_i                             copy, the first part of     block +225.5
+                                                            the node step               into
+                                                                                        bng_sc_order
+bng_sc_lane_fg     every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
+                                                            f/g elements of the node    block +225.5
+                                                            step                        into
+                                                                                        bng_sc_order
+bng_sc_leaf        sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
+                   sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
+                   sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
+                   step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
+                   step_leaf_i,        psum_x_o,            specifies, and a rate-0     to psum_we_o
+                   step_kind_i,        psum_level_o,        leaf writes its zeros with
+                   step_last_i,        psum_leaf_log_o      its last step
+                   step_stage_i,
+                   leaf_level_i,
+                   leaf_final_i
+bng_sc_leaf        list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +383.0   synth
+                   step_kind_i                              its request register frees
+bng_list           list_req_i          list_req_ready_o     a chained request is taken  alone +392.1   synth
+                                                            in the broadcast cycle, so
+                                                            that rounds issue every
+                                                            second cycle
+bng_list           psum_rd_stage_i,    psum_rd_o            read port of bng_psum, as   alone +138.3   synth
+                   psum_rd_chunk_i                          below
+bng_psum           rd_stage_i,         rd_o                 read port of the partial    alone +171.5   synth
+                   rd_chunk_i                               sums into the g elements    parent +138.4
+bng_crc_queue      leaf_valid_i,       visit_o, first_o,    a leaf that finds the       alone +194.4   synth
+                   leaf_count_i,       idle_o, count_o,     queue empty is checked in   parent +79.4
+                   leaf_u_i,           u_o, parent_o,       the cycle it arrives, so
+                   sel_valid_i,        active_o             the walk waits less for
+                   sel_parent_i,                            the CRC answer
+                   sel_active_i
+bng_crc_table      visit_i, count_i    take_o, taken_o      lanes of the leaf being     alone +168.5   synth
+                                                            checked, one stage with     parent +79.4
+                                                            bng_crc_queue
+bng_crc_paths      chosen_i            chosen_row_o,        read port of the per-path   alone +204.1   synth
+                                       chosen_mask_o        rows at the final choice    parent +79.4
+bng_sc_label       frozen_i, n_log2_i  labels_o             node labels between flops   alone +67.8    synth
+                                                            of bng_chanbuf_setup        parent +226.7
+bng_chanbuf_llr    dec_buf_i           dec_llr_o            decode view of the buffer   alone +248.5   synth
+                                                            named by the decode         parent +998.5
+                                                            pointer register of
+                                                            bng_chanbuf
+bng_chanbuf_setup  dec_buf_i           dec_frozen_o,        the same for the frozen     alone +226.7   synth
+                                       dec_labels_o         masks and node labels       parent +998.5
+bng_rntirec        result_i,           result_o,            margin filter on the        alone +43.7    synth
+                   residue_i,          result_valid_o,      registered core result,
+                   result_valid_i,     result_ready_o       with valid and ready
+                   result_ready_i                           passed through (scan
+                                                            build)
+=================  ==================  ===================  ==========================  =============  ======
 
 Three of the paths are not needed. Registering watermark_o in bng_dma delays
 IRQ_STATUS.WATERMARK by one cycle and is listed in the known issues.
@@ -556,6 +621,9 @@ bng_sc_order      5,196       3,495        20 percent
 ================  ==========  ===========  ===========
 
 The port bits and areas are those of the make synth VARIANT=scan run.
+bng_chanbuf_llr and bng_chanbuf_setup have 4,234 and 4,105 port bits and,
+in make synth TOP=<unit>, 5,504 and 5,315 um2, about nine pins per micron at
+40 percent utilization, so they keep the default.
 
 The final report extracts the parasitics with OpenRCX, propagates the clock
 and writes the files below into ``reports/asap7/<unit>/base``.
@@ -614,36 +682,38 @@ unit, and its worst hold paths at BC are flops that feed back to themselves.
 The units below had no finished layout when this section was written. They
 are laid out one after the other with make pnr in the order given.
 
-================  =======================================================
-Unit              State
-================  =======================================================
-bng_list_sort     not run to the end, routing when this section was written
-bng_sc_ctrl       not run, a first layout at 40 percent utilization was
-                  stopped when the machine ran out of memory in detailed
-                  routing
-bng_sc_lane_copy  not run, waiting
-bng_sched         not run, waiting
-bng_sc_lane_fg    not run, waiting
-bng_crc           not run, waiting
-bng_ratrec        not run, waiting, laid out with no other layout beside it
-bng_sc_order      not run, waiting, laid out with no other layout beside it
-bng_sc_reduce     not run, waiting, laid out with no other layout beside it
-bng_psum          not run, waiting, laid out with no other layout beside it
-================  =======================================================
+=================  =======================================================
+Unit               State
+=================  =======================================================
+bng_list_sort      not run to the end, routing when this section was written
+bng_sc_ctrl        not run, a first layout at 40 percent utilization was
+                   stopped when the machine ran out of memory in detailed
+                   routing
+bng_sc_lane_copy   not run, waiting
+bng_sched          not run, waiting
+bng_sc_lane_fg     not run, waiting
+bng_crc            not run, waiting
+bng_ratrec         not run, waiting, laid out with no other layout beside it
+bng_sc_order       not run, waiting, laid out with no other layout beside it
+bng_sc_reduce      not run, waiting, laid out with no other layout beside it
+bng_psum           not run, waiting, laid out with no other layout beside it
+bng_chanbuf_llr    not run, waiting, laid out with no other layout beside it
+bng_chanbuf_setup  not run, waiting, laid out with no other layout beside it
+=================  =======================================================
 
 4.2 Units Not Laid Out
 ----------------------
 
 The logic below is not laid out, either because it repeats a unit that is or
-because the unit is too large to lay out alone and is not split into
-sub-units. The cell counts are those of the make synth VARIANT=scan run of
-section 3.2, for one core.
+because it is the logic of a larger unit outside its sub-units. The cell
+counts are those of the make synth VARIANT=scan run of section 3.2, for one
+core, except for bng_chanbuf, whose count is from make synth TOP=bng_chanbuf.
 
 ===========================  =======  =========================================
 Logic                        Cells    Reason
 ===========================  =======  =========================================
-bng_chanbuf with its label   77,488   above 60,000 cells, no sub-unit besides
-lookup                                the 5,412-cell label lookup
+bng_chanbuf without its      2,002    laid out only through bng_chanbuf_llr
+sub-units                             and bng_chanbuf_setup
 bng_sc_leaf without its      42,180   laid out only through bng_sc_order and
 sub-units                             bng_sc_reduce
 bng_list without its         10,754   laid out only through bng_list_sort and
