@@ -226,8 +226,11 @@ model, and the run requires the RTL's frame, block-error, detection and
 early-end totals of each point to equal the fixed-point model's on the same
 frames (model document, section 6.3 defines the counts). The RTL column
 decodes against the same RNTI table as the models. Both runs were made once,
-on the tree that introduced that rule. The decoder core's RTL has not changed
-since then.
+at commit 5fc9db8, the tree that introduced that rule. Since then the decoder
+core's RTL has changed only by the split of bng_chanbuf into bng_chanbuf_llr
+and bng_chanbuf_setup, which is proved equal to the unit it replaced (results
+table, `make eqy-chanbuf`, with the one partition proved outside eqy listed in
+the known issues), so the figures stand for the core as it is now.
 
 The runs took 2 hours 30 minutes of wall time here: `make bler` 118 s for the
 models (180 runs of 5,000 frames on 8 workers) and 6,655 s for the 900,000
