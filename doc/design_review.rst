@@ -416,3 +416,93 @@ by the tests and proofs in the table below.
        asserted in simulation only
    * - a scan buffer held after a SCAN_LIMIT end stays owned
      - make formal ownership/scan, unbounded
+
+6. Findings of the Code Review after Verification Closure
+=========================================================
+
+A code review of the tree after verification closure found the cases below.
+Each was fixed in the RTL, the tests or the flow, and none by an exception.
+
+.. list-table:: Findings of the code review after verification closure
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R26
+     - Apart from bng_dma's watermark level (R25), no document listed the
+       paths from an input port to an output port of each unit, so a unit
+       laid out alone could meet its port budgets while a path through two
+       units had no flop of its own.
+     - medium
+     - make synth and make sta write every such path of their top to
+       ports.rpt, and make ports lists them from the elaborated design. The
+       implementation document lists every path of every unit with its
+       reason and slack. None is an accident that could be registered
+       without a change at the ports, and registering prdata_o of bng_regs
+       and ring_full_o of bng_dma is left as a proposal.
+     - make synth TOP=<unit>, make ports
+   * - R27
+     - At A = 40, E = 512 and -5.0 dB the RTL column of make bler counted
+       158 block errors and the fixed-point model 157 on the same 20,000
+       frames, with equal detections and every decode bit exact. Frame 275
+       was the difference: the core testbench drew up to three random RNTIs
+       into the RTL's table besides the transmitted one, the model decoded
+       against the transmitted RNTI alone, and with the extra RNTI 0x86C1
+       valid the RTL detected that RNTI, which was counted as a block error.
+       Both counts were right for their own table.
+     - medium
+     - The RTL column now decodes against the model's table (the
+       transmitted RNTI alone for make bler, the four false-alarm RNTIs for
+       make far), and the run fails unless each point's frame, block-error,
+       detection and early-end totals equal the fixed-point model's. The
+       model document (section 6.3) defines each count, and the model and
+       the testbench count through one function each.
+     - make bler, make far, test-core count (dv/tests/cases)
+   * - R28
+     - Five concurrent-request rows of the interface document had no test:
+       an APB transfer across reset, RING_SIZE against an arriving result,
+       DISCARD of a filling buffer, a GO start against a job hand-off and a
+       reset of a held scan buffer.
+     - medium
+     - A directed test for each, swept over the meeting cycle and one cycle
+       either side. All passed on the RTL as it was. Two rows were made
+       exact: a result taken in the access cycle of a ring write may count
+       either way, and a DISCARDn in the cycle of a first beat is ignored.
+     - test-top reset_apb, ring_resize, discard_fill and go_handoff (both
+       builds), scan_reset_held, cover point GoStartAtHandoff
+   * - R29
+     - Two cores finishing in one cycle must queue core 0's record first,
+       and nothing checked it, because no port shows it.
+     - low
+     - An assertion in bng_dma (CoreZeroQueuedFirst) checks it in every
+       simulation, and a cover point shows the case is reached.
+     - every top-level test, make coverage
+   * - R30
+     - The one-core configuration (NumCores = 1) shipped untested, with a
+       credit-reset branch in each enumerator that no test reached.
+     - low
+     - The parameter and its branches are removed, since the block has two
+       cores. BUILD still reports the core count.
+     - make lint, make elab, make formal, make test
+   * - R31
+     - OpenSTA warned (STA-1111) that XOR2, XNOR2 and HAxp5 arcs of the fast
+       library are not found in the slow cells, so those arcs were not timed
+       at the fast corner.
+     - medium
+     - Each layout corner is timed in a session of its own with its own
+       library, and every arc set of every instance is checked (implementation
+       document, library set-up).
+     - make pnr UNIT=<module>
+   * - R32
+     - bng_chanbuf (77,488 cells) had no sub-units and could not be laid out
+       here.
+     - low
+     - Split into bng_chanbuf_llr and bng_chanbuf_setup with no change at
+       its ports, proved equal to the old unit (25 of 26 partitions by eqy,
+       the node-label partition by Yosys's equiv passes), so the accuracy
+       figures measured before the split stand.
+     - make eqy-chanbuf, test-core, make core-cycles
