@@ -591,8 +591,9 @@ Setting                     Value
 front end                   slang, with SYNTHESIS and BNG_RAM_MACRO defined
 synthesis                   flattened, ABC at the SDC's 2,604 ps, no platform
                             adder mapping, as in make synth
-corners                     WC: SS RVT (0.63 V, 100 C), BC: FF RVT (0.77 V,
-                            25 C), fakeram7_2048x39 typical in both
+corners                     WC and BC, the flow's graph built from the WC
+                            cells, sign-off one corner per session (section
+                            4.1)
 floorplan                   40 percent core utilization, aspect ratio 1,
                             and less for the units with the most ports
 placement density           the placer's lower bound plus 0.2
@@ -600,7 +601,7 @@ pins                        M4 and M6 horizontal, M5 and M7 vertical, one
                             track apart
 macros                      fakeram7_2048x39 in bng_ingress, 2 um halo
 reset                       BNG_RESET_BUFFERED, recovery and removal timed
-per-corner report           syn/pnr_corners.tcl after the final extraction
+sign-off timing             syn/pnr_corners.tcl, one session per corner
 processors                  NUM_CORES=3
 ==========================  ==================================================
 
@@ -625,21 +626,95 @@ bng_chanbuf_llr and bng_chanbuf_setup have 4,234 and 4,105 port bits and,
 in make synth TOP=<unit>, 5,504 and 5,315 um2, about nine pins per micron at
 40 percent utilization, so they keep the default.
 
-The final report extracts the parasitics with OpenRCX, propagates the clock
-and writes the files below into ``reports/asap7/<unit>/base``.
+The flow's final report extracts the parasitics with OpenRCX into
+6_final.spef. make pnr then runs make pnr-signoff, which times the routed
+unit once per corner with propagated clocks (section 4.1) and writes the files
+below into ``reports/asap7/<unit>/base``. make pnr-signoff can be run again
+on a finished layout.
 
 =========================  =====================================================
 File                       Content
 =========================  =====================================================
-6_corners.rpt              clock mode, and worst and total setup and hold slack
-                           at each corner
+6_corner_<corner>.rpt      clock mode, count of arc sets not timed, worst and
+                           total setup and hold slack
+6_arcs_<corner>.rpt        arc sets, instances and arc sets not timed for
+                           every cell used
 6_paths_max_<corner>.rpt   the five worst setup paths, one per endpoint
 6_paths_min_<corner>.rpt   the five worst hold paths, one per endpoint
 5_route_drc.rpt            the detailed router's violations
 drt_antennas.log           antenna check after detailed routing
 =========================  =====================================================
 
-4.1 Results
+4.1 Library Set-up
+------------------
+
+Both corners use the platform's RVT NLDM libraries, as listed in the table
+below. The fakeram models have one corner only.
+
+======  ==========================================  =====================
+Corner  Libraries                                   Characterized at
+======  ==========================================  =====================
+WC      AO, INVBUF, OA, SEQ and SIMPLE, SS          0.63 V, 100 C
+BC      AO, INVBUF, OA, SEQ and SIMPLE, FF          0.77 V, 0 C
+both    fakeram7_2048x39 (bng_ingress only)         0.7 V, 25 C
+======  ==========================================  =====================
+
+The SIMPLE FF file of the platform holds a later characterization than the
+other files. Its library is named asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407,
+although the file carries the 211120 date of the others. For seven cells it
+has one arc set per input that the SS library lacks: a condition-free,
+non-unate arc beside the two arcs conditioned on the other input. The table
+below lists them. The platform excludes the fractional drive strengths, so
+only XOR2x1, XOR2x2, XNOR2x1 and XNOR2x2 can appear in a layout.
+
+==============================  ========================
+Cell                            Arc sets at FF only
+==============================  ========================
+XOR2xp5, XOR2x1, XOR2x2         A to Y, B to Y
+XNOR2xp5, XNOR2x1, XNOR2x2      A to Y, B to Y
+HAxp5                           A to SN, B to SN
+==============================  ========================
+
+OpenSTA builds the timing graph of a session with several corners from the
+cells of the library read first, WC in the flow, and maps each arc set to the
+same arc set of the other corners. The condition-free FF arcs have nothing to
+map from, so they are not edges of the graph, and OpenSTA reports each of
+them (STA-1111) whenever the libraries are read. The conditioned arcs are
+timed at BC with the FF tables. The condition-free FF arcs are not timed at
+BC at all, for setup or hold. Each of their delay tables equals that of one
+of the two conditioned arcs, and applies it to both input edges, so timing
+at BC without them can be optimistic, for setup as for hold.
+
+Reading the FF libraries first does not help. The condition-free arcs are
+then edges of the graph, and at WC, where the SS library has no such arc,
+OpenSTA times them with the FF tables and gives no warning.
+
+Sign-off timing therefore runs in one OpenROAD session per corner, each with
+only that corner's libraries, the routed database, the flow's final SDC and
+the extracted parasitics. Every arc set of the corner's libraries is then an
+edge of the graph and is timed with that corner's tables. syn/pnr_corners.tcl
+checks this on every instance, whose timing edges must equal the arc sets of
+its cell, and writes the number of arc sets not timed into the corner's
+summary. make pnr-report fails on any count other than zero, and make
+pnr-signoff fails when a corner's session does not write its summary or its
+log holds a library mapping warning (STA-705, STA-1110 or STA-1111).
+
+make pnr VARIANT=scan UNIT=bng_rntirec lays out the residue recovery of the
+scan build, 646 cells without a flop, among them 19 XOR2x2 and 6 XNOR2x2. Its
+6_arcs_BC.rpt gives six arc sets for each of the two cells, every one timed,
+against four at WC. In an OpenROAD session that reads both corners together,
+as the flow does, the same routed unit has four timing edges per instance of
+these cells, so 50 arc sets are not timed at BC, and the worst BC setup slack
+is +251.8 ps against +237.9 ps in the BC session of its own. The worst hold
+slack is +105.9 ps in both.
+
+The flow's own steps, from placement to the final report, still run in one
+session with both corners. Their hold repair at BC sees the conditioned arcs
+only, so a hold violation that needs the condition-free arcs to show is
+reported by the sign-off figures of section 4.2 and is not repaired by the
+flow.
+
+4.2 Results
 -----------
 
 The table below gives the figures printed by make pnr-report for the units
@@ -658,7 +733,15 @@ bng_regs          WC      10,102  1,218   46.1  +141.8  0       +62.2  0     0
 bng_regs          BC      10,102  1,218   46.1  +349.8  0       +39.5  0     0
 bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1  0     0
 bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0  0     0
+bng_rntirec       WC      646     61      36.9  +8.1    0       +112.3 0     0
+bng_rntirec       BC      646     61      36.9  +237.9  0       +105.9 0     0
 ================  ======  ======  ======  ====  ======  ======  =====  ====  ====
+
+The bng_ingress, bng_regs and bng_dma rows were taken before sign-off moved
+to one session per corner (section 4.1), from the flow's own report with
+both corners in one session, so their BC figures leave out the
+condition-free FF arcs. Their layouts were not repeated. bng_rntirec is a
+unit of the scan build, laid out with make pnr VARIANT=scan.
 
 bng_dma misses setup at WC on the path from ring_rd_i through the unread
 count and the watermark compare to watermark_o, a path from an input to an
@@ -701,7 +784,7 @@ bng_chanbuf_llr    not run, waiting, laid out with no other layout beside it
 bng_chanbuf_setup  not run, waiting, laid out with no other layout beside it
 =================  =======================================================
 
-4.2 Units Not Laid Out
+4.3 Units Not Laid Out
 ----------------------
 
 The logic below is not laid out, either because it repeats a unit that is or
@@ -761,9 +844,6 @@ stage bit of bng_sc_lanes, which fan out to the eight stage copies and, for
 the step bits, the partial sums and the leaf. Their delay at that slew is
 included in the results above, and layout buffers them.
 
-The clock has no uncertainty in either flow. In make pnr, OpenSTA warns
-(STA-1111) that timing arcs of the fast-corner XOR2, XNOR2 and HAxp5 cells are
-not found in the slow-corner cells, which the timing graph is built from. How
-those arcs are then timed at BC was not checked. The layouts time each unit
-with the SDC's port budgets, which section 3.4 shows can be tighter or looser
-than the unit's real neighbours.
+The clock has no uncertainty in either flow. The layouts time each unit with
+the SDC's port budgets, which section 3.4 shows can be tighter or looser than
+the unit's real neighbours.

@@ -37,6 +37,8 @@ export ABC_CLOCK_PERIOD_IN_PS = $(shell sed -n 's/^set period *//p' $(SDC_FILE))
 # Corners
 # ----------------------------------------------------------------------------
 
+# The flow builds its timing graph from the WC cells. Sign-off timing is run
+# again per corner with that corner's libraries alone (make pnr-signoff).
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -80,6 +82,3 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-# Per-corner timing after the final extraction
-export POST_FINAL_REPORT_TCL = $(BNG_ROOT)/syn/pnr_corners.tcl

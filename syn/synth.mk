@@ -19,7 +19,7 @@ SYN_STD     := $(patsubst $(SYN_LIB_DIR)/%.gz,$(SYN_OUT)/lib/%,$(SYN_STD_GZ)) $(
 SYN_ENV = TMPDIR=/tmp FILE_LIST=$(FILE_LIST) CLOCK_PERIOD=$(SYN_PERIOD) STD_LIBS="$(SYN_STD)" \
           DFF_LIB=$(SYN_DFF_LIB) MACRO_LIBS="$(SYN_MACROS)"
 
-.PHONY: synth sta ports pnr pnr-report
+.PHONY: synth sta ports pnr pnr-signoff pnr-report
 
 $(SYN_OUT)/lib/%.lib: $(SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
@@ -61,15 +61,18 @@ ports: variant-check
 # Units laid out alone, each below about 60,000 cells
 PNR_UNITS := bng_ingress bng_sched bng_ratrec bng_regs bng_dma bng_crc bng_sc_ctrl \
              bng_sc_lane_copy bng_sc_lane_fg bng_list_sort bng_psum bng_sc_order bng_sc_reduce \
-             bng_chanbuf_llr bng_chanbuf_setup
+             bng_chanbuf_llr bng_chanbuf_setup bng_rntirec
 
 # One layout at a time uses about three processors
-UNIT      ?=
-NUM_CORES ?= 3
-PNR_OUT    = $(abspath $(BUILD))/pnr/$(UNIT)
-PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_OUT) NUM_CORES=$(NUM_CORES) \
-             BNG_ROOT=$(CURDIR) BNG_FILE_LIST=$(abspath $(FILE_LIST)) BNG_UNIT=$(UNIT)
+UNIT        ?=
+NUM_CORES   ?= 3
+PNR_CORNERS := WC BC
+PNR_OUT      = $(abspath $(BUILD))/pnr/$(UNIT)
+PNR_RESULTS  = $(PNR_OUT)/results/asap7/$(UNIT)/base
+PNR_REPORTS  = $(PNR_OUT)/reports/asap7/$(UNIT)/base
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_OUT) NUM_CORES=$(NUM_CORES) \
+               BNG_ROOT=$(CURDIR) BNG_FILE_LIST=$(abspath $(FILE_LIST)) BNG_UNIT=$(UNIT)
 
 pnr: variant-check
 	@[ -n "$(UNIT)" ] || { echo "pnr: give the unit, as in make pnr UNIT=bng_sched" >&2; exit 1; }
@@ -77,7 +80,28 @@ pnr: variant-check
 	@mkdir -p $(PNR_OUT)
 	@echo "pnr: $(VARIANT) $(UNIT) on asap7, log in $(PNR_OUT)/flow.log"
 	@TMPDIR=/tmp $(PNR_FLOW) > $(PNR_OUT)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory pnr-signoff
 	@syn/pnr_report $(abspath $(BUILD))/pnr $(UNIT)
+
+# Sign-off timing, one session per corner
+# The flow's own report rule pipes the tool through tee, so its exit status is
+# lost. A corner passes only if its summary was written and its log holds no
+# library mapping warning.
+pnr-signoff: variant-check
+	@[ -n "$(UNIT)" ] || { echo "pnr-signoff: give the unit, as in make pnr-signoff UNIT=bng_sched" >&2; exit 1; }
+	@[ -f $(PNR_RESULTS)/6_final.odb ] || { echo "pnr-signoff: $(UNIT) has no finished layout" >&2; exit 1; }
+	@for corner in $(PNR_CORNERS); do \
+	  echo "pnr: $(UNIT) sign-off timing at $$corner, log in $(PNR_OUT)/corner_$$corner.log"; \
+	  rm -f $(PNR_REPORTS)/6_corner_$$corner.rpt; \
+	  BNG_CORNER=$$corner TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl \
+	    RUN_LOG_NAME_STEM=6_corner_$$corner > $(PNR_OUT)/corner_$$corner.log 2>&1; \
+	  if [ ! -s $(PNR_REPORTS)/6_corner_$$corner.rpt ]; then \
+	    tail -n 20 $(PNR_OUT)/corner_$$corner.log; echo "pnr-signoff: $(UNIT) at $$corner did not finish" >&2; exit 1; \
+	  fi; \
+	  if grep -E "STA-(0?705|1110|1111)" $(PNR_OUT)/corner_$$corner.log; then \
+	    echo "pnr-signoff: $(UNIT) at $$corner has cells or arcs not found in its libraries" >&2; exit 1; \
+	  fi; \
+	done
 
 pnr-report:
 	@syn/pnr_report $(abspath $(BUILD))/pnr $(PNR_UNITS)

@@ -108,7 +108,8 @@ The table below lists the make targets. `VARIANT` selects the build (`ue` or
 | `make synth`         | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole ue or scan build (outside CI) |
 | `make sta TOP=<module>` | OpenSTA again on the last netlist of `make synth TOP=<module>`              |
 | `make ports TOP=<module>` | input-to-output paths of the elaborated module, found with Yosys           |
-| `make pnr UNIT=<module>` | the OpenROAD flow on one unit, both corners (outside CI)                     |
+| `make pnr UNIT=<module>` | the OpenROAD flow on one unit, then `make pnr-signoff` (outside CI)          |
+| `make pnr-signoff UNIT=<module>` | timing of a finished layout, one session per corner with that corner's libraries alone |
 | `make pnr-report`    | per-unit and per-corner layout figures from `syn/pnr_report`                     |
 | `make latency-table` | regenerates `doc/latency.rst` from the model                                    |
 | `make tables`        | regenerates `rtl/bng_crc_tables_pkg.sv` from `rtl/gen/gen_crc_tables.py`        |
@@ -142,9 +143,10 @@ run also lists every path from an input port to an output port of its top,
 which the implementation document gives for every unit with its reason.
 `make pnr UNIT=<module>` lays out one unit with the stock OpenROAD flow from
 `syn/config.mk` and the synthesis SDC, timed at the slow (WC) and fast (BC)
-corners with a propagated clock, and takes about an hour for 10,000 cells
-here. The block is too large to lay out whole, so layout runs unit by unit.
-The implementation document gives the set-up, constraints and results.
+corners with a propagated clock, each corner in a session of its own, and
+takes about an hour for 10,000 cells here. The block is too large to lay out
+whole, so layout runs unit by unit. The implementation document gives the
+set-up, constraints and results.
 
 `make bler` and `make far` decode every RTL frame on the core testbench fed
 with the model's rate-recovered channel LLRs, because the top-level testbench
@@ -187,6 +189,7 @@ The figures below were measured in this tree by the make target named.
 | RTL, fixed-point and double-precision models at 1% BLER, nine cases | `make bler` | RTL gap 0.001 to 0.054 dB (-0.004 dB at A = 140, E = 512), target 0.25 dB, every RTL decode bit exact and every RTL count equal to the fixed-point model's (section 3.1) |
 | false alarms of the RTL, A = 140 and A = 40, 4 RNTIs | `make far` | 0 in 200,000 each, limit 2, every decode bit exact (section 3.1) |
 | bng_chanbuf after its split into bng_chanbuf_llr and bng_chanbuf_setup, against commit 5fc9db8 | `make eqy-chanbuf` | 25 of 26 partitions proved by eqy, the partition of the node labels and the labeler proved outside eqy with Yosys's equiv passes (implementation document, section 1.2), so the accuracy figures above stand for the split core |
+| bng_rntirec laid out (scan build), no flops      | `make pnr VARIANT=scan UNIT=bng_rntirec` | WC setup +8.1 ps, BC hold +105.9 ps, 646 cells, 36.9% utilization, 0 DRC, 0 antenna, every arc set of both corners timed |
 | mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 11 minutes |
 | proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 289 s |
 | planted faults against the proofs                | `make formal-faults`    | 32 of 32 caught; combine_minus_128 timed out once under load and was caught alone with its raised limit, and own_hold_not_owned was run alone after it was added |
@@ -252,7 +255,7 @@ a weakness found by a test or by reasoning.
 | Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which misses setup at WC (next row). bng_list_sort, bng_sc_ctrl, bng_sc_lane_copy, bng_sched, bng_sc_lane_fg, bng_crc, bng_ratrec, bng_sc_order, bng_sc_reduce and bng_psum take about an hour each here and did not finish. bng_chanbuf (77,488 cells) is laid out through its sub-units bng_chanbuf_llr (37,104 cells) and bng_chanbuf_setup (38,382), which are within the size that lays out here but have not been run. The glue of bng_chanbuf (2,002 cells), bng_sc_leaf (42,180), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
 | Channel buffer proof not finished by its target | `make eqy-chanbuf` proved 25 of the 26 partitions of bng_chanbuf against its version before the split into bng_chanbuf_llr and bng_chanbuf_setup. The partition of the node labels of both buffers and the labeler's 3,069 output bits timed out in SAT and had no result under abc pdr after 38 minutes, on a machine at a load of about 30. It was proved outside eqy with equiv_simple and equiv_induct of Yosys, which the target does not run. |
 | bng_dma watermark path | Laid out alone, bng_dma misses 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. `make synth` of the whole block meets it. Registering the watermark level in bng_dma would fix it and delay IRQ_STATUS.WATERMARK by one cycle. |
-| Fast-corner cell arcs | OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the BC library are not found in the WC cells. How those arcs are timed at BC was not checked. The fakeram models have one corner only. |
+| Fast-corner cell arcs in the flow's repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks (STA-1111). Sign-off timing reads each corner alone and times them, but the flow's own steps time both corners in one session built from the SS cells, so hold repair at BC does not see them (implementation document, section 4.1). The bng_ingress, bng_regs and bng_dma figures were taken in that shared session before the change, so their BC figures leave those arcs out. The fakeram models have one corner only. |
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
 | Proofs not complete | The enumerator's contract proof (sched_enum) assumes two scheduler rules, that a start comes only while nothing issues or with a flush and that an occasion issuing with jobs left keeps issuing until flushed. They are asserted in every ue simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract is checked in simulation only. The four whole-set checks of the selection network (copied, distinct, ascending, others follow) follow from the proved rank lemmas and are too large for one solver call, so they run in simulation only. |
