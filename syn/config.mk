@@ -33,6 +33,15 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE         =
 export ABC_CLOCK_PERIOD_IN_PS = $(shell sed -n 's/^set period *//p' $(SDC_FILE))
 
+# Constant tables read as ROMs
+# Yosys infers two constant tables of bng_crc as memories, the syndrome seeds
+# (256 x 24) and the interleaver walk of bng_crc_table (64 x 156), and the
+# flow refuses a memory above 4,096 bits. Being constant, they map to logic,
+# as in make synth, so the limit is raised to the larger table.
+ifeq ($(BNG_UNIT),bng_crc)
+export SYNTH_MEMORY_MAX_BITS = 9984
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
