@@ -310,8 +310,14 @@ bng_sc_lanes       351,897  -1047.7 ps   step_stage_i through the pointer table,
 bng_sc_leaf        128,405  +78.9 ps     u = x G registered per candidate; before
                                          that 122,019 cells and -194.6 ps from
                                          sel_choice_i to leaf_o (234 endpoints)
-bng_psum           68,359   -1.0 ps      rd_chunk_i through the read port to rd_o,
-                                         4 endpoints
+bng_psum           72,966   +120.8 ps    after its rewrite for simulation speed;
+                                         before it 68,359 cells and -1.0 ps from
+                                         rd_chunk_i through the read port to rd_o
+                                         (4 endpoints)
+bng_sc_reduce      59,320   -332.8 ps    capture registers through the adder tree
+                                         to zeros_o (131 endpoints)
+bng_sc_order       26,992   -42.6 ps     sort registers to next_mag_o (22
+                                         endpoints)
 bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
                                          read port, 4 endpoints
 bng_crc            27,868   +79.4 ps
@@ -327,10 +333,14 @@ bng_chanbuf_setup  38,382   +226.7 ps    dec_buf_i through the read multiplexer
                                          to dec_frozen_o
 =================  =======  ===========  ==========================================
 
-In the block, step_stage_i and rd_chunk_i come from registers of bng_sc_ctrl,
-sel_choice_i from the output register of bng_list_sort, and child_llr_o and
-rd_o lead to flops of the stage copies and the leaf processors. dec_buf_i of
-both channel buffer sub-units is the decode pointer register of bng_chanbuf.
+The bng_psum, bng_sc_reduce and bng_sc_order rows come from a later tree than
+the others except the channel buffer rows. In the block, step_stage_i and
+rd_chunk_i come from registers of bng_sc_ctrl, sel_choice_i from the output
+register of bng_list_sort, and child_llr_o and rd_o lead to flops of the stage
+copies and the leaf processors. zeros_o of bng_sc_reduce feeds the leaf's
+list request, which passes with +231.1 ps in the run of section 3.3.
+dec_buf_i of both channel buffer sub-units is the decode pointer register of
+bng_chanbuf.
 The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
 controller's label lookup passes alone with a full input budget on labels_i.
 
