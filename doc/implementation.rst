@@ -718,9 +718,10 @@ these cells, so 50 arc sets are not timed at BC, and the worst BC setup slack
 is +251.8 ps against +237.9 ps in the BC session of its own. The worst hold
 slack is +105.9 ps in both.
 
-On a unit without those cells the WC session reproduces the flow's own
-report. make pnr UNIT=bng_fifo (231 cells, the FIFO wrapper at its default
-size) gives +1,192.3 ps setup and +30.9 ps hold at WC in both.
+The WC graph is the same in both kinds of session. make pnr UNIT=bng_fifo
+(231 cells, the FIFO wrapper at its default size) gives +1,192.3 ps setup and
++30.9 ps hold at WC in the sign-off session, the same as the flow's own worst
+slacks over both corners, which for this unit are those of WC.
 
 The flow's own steps, from placement to the final report, still run in one
 session with both corners. Their hold repair at BC sees the conditioned arcs
