@@ -777,27 +777,45 @@ runs from penable_i through the write decode to ring_reset_o,
 a path from an input to an output that has 20 percent of the period for the
 unit, and its worst hold paths at BC are flops that feed back to themselves.
 
-The units below had no finished layout when this section was written. They
-are laid out one after the other with make pnr in the order given.
+The units below have no finished layout in this tree. They are laid out with
+make pnr in the order given, two at a time with NUM_CORES=4 each. The
+machine's processors were taken by the make bler and make far runs of the
+RTL until about forty minutes before this section was written, and a layout
+takes one to two hours here. The cell counts are those of make synth, alone
+where the unit was run alone.
 
-=================  =======================================================
-Unit               State
-=================  =======================================================
-bng_list_sort      not run to the end, routing when this section was written
-bng_sc_ctrl        not run, a first layout at 40 percent utilization was
-                   stopped when the machine ran out of memory in detailed
-                   routing
-bng_sc_lane_copy   not run, waiting
-bng_sched          not run, waiting
-bng_sc_lane_fg     not run, waiting
-bng_crc            not run, waiting
-bng_ratrec         not run, waiting, laid out with no other layout beside it
-bng_sc_order       not run, waiting, laid out with no other layout beside it
-bng_sc_reduce      not run, waiting, laid out with no other layout beside it
-bng_psum           not run, waiting, laid out with no other layout beside it
-bng_chanbuf_llr    not run, waiting, laid out with no other layout beside it
-bng_chanbuf_setup  not run, waiting, laid out with no other layout beside it
-=================  =======================================================
+================  =======  ================================================
+Unit              Cells    State
+================  =======  ================================================
+bng_sched         26,780   started, STAGE_SCHED when this section was
+                           written
+bng_ratrec        39,257   started, STAGE_RATREC when this section was
+                           written
+bng_crc           27,868   not run, with the memory limit of syn/config.mk
+                           raised for its two constant tables
+bng_sc_ctrl       5,653    not run, a first layout at 40 percent utilization
+                           was stopped when the machine ran out of memory in
+                           detailed routing
+bng_sc_lane_copy  15,957   not run
+bng_sc_lane_fg    26,990   not run
+bng_list_sort     9,677    not run to the end
+bng_sc_order      26,992   not run, misses setup alone in make synth
+                           (section 3.4)
+bng_sc_reduce     59,320   not run, misses setup alone in make synth
+                           (section 3.4), laid out with no other layout
+                           beside it
+bng_chanbuf_llr   37,104   not run, laid out with no other layout beside it
+bng_chanbuf_setup 38,382   not run, laid out with no other layout beside it
+================  =======  ================================================
+
+bng_sc_reduce and bng_sc_order are expected to miss WC setup when laid out
+alone as well, on paths from a register to an output that the SDC gives 60
+percent of the period. The proposed fix for bng_sc_reduce is to drive zeros_o
+and ones_o from the zeros_q and ones_q registers, which adds a cycle to every
+rate-0 and repetition leaf. For bng_sc_order it is a register on next_mag_o,
+which adds a cycle to the first flip round of every rate-1 and SPC leaf.
+Neither is applied. Both outputs feed the leaf's list request, whose worst
+path passes with +231.1 ps in the whole-block run of section 3.3.
 
 4.3 Units Not Laid Out
 ----------------------
@@ -814,8 +832,10 @@ bng_chanbuf without its      2,002    laid out only through bng_chanbuf_llr
 sub-units                             and bng_chanbuf_setup
 bng_sc_leaf without its      42,180   laid out only through bng_sc_order and
 sub-units                             bng_sc_reduce
-bng_list without its         10,754   laid out only through bng_list_sort and
-sub-units                             bng_psum
+bng_list without its         10,754   laid out only through bng_list_sort
+sub-units
+bng_psum                     72,966   above 60,000 cells in make synth
+                                      TOP=bng_psum, no sub-units
 bng_sc_lanes without its     7,280    laid out only through one
 sub-units                             bng_sc_lane_copy and one bng_sc_lane_fg
 seven more stage copies and  298,198  the same modules as the one laid out

@@ -252,7 +252,7 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which misses setup at WC (next row). bng_list_sort, bng_sc_ctrl, bng_sc_lane_copy, bng_sched, bng_sc_lane_fg, bng_crc, bng_ratrec, bng_sc_order, bng_sc_reduce and bng_psum take about an hour each here and did not finish. bng_chanbuf (77,488 cells) is laid out through its sub-units bng_chanbuf_llr (37,104 cells) and bng_chanbuf_setup (38,382), which are within the size that lays out here but have not been run. The glue of bng_chanbuf (2,002 cells), bng_sc_leaf (42,180), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
+| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which misses setup at WC (next row), all three before sign-off moved to one session per corner, and bng_rntirec of the scan build, which meets timing at both corners. bng_sched and bng_ratrec were started and had not finished when this was written (implementation document, section 4.2). bng_crc, bng_sc_ctrl, bng_sc_lane_copy, bng_sc_lane_fg, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup were not laid out, because the `make bler` and `make far` runs held the processors until shortly before and a layout takes one to two hours here. Alone in `make synth`, bng_sc_reduce misses setup by 332.8 ps and bng_sc_order by 42.6 ps on register-to-output paths, so their layouts are expected to miss WC setup too. bng_psum (72,966 cells) is above the size that lays out here and has no sub-units, and the glue of bng_chanbuf (2,002 cells), bng_sc_leaf (42,180 cells), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
 | Channel buffer proof not finished by its target | `make eqy-chanbuf` proved 25 of the 26 partitions of bng_chanbuf against its version before the split into bng_chanbuf_llr and bng_chanbuf_setup. The partition of the node labels of both buffers and the labeler's 3,069 output bits timed out in SAT and had no result under abc pdr after 38 minutes, on a machine at a load of about 30. It was proved outside eqy with equiv_simple and equiv_induct of Yosys, which the target does not run. |
 | bng_dma watermark path | Laid out alone, bng_dma misses 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. `make synth` of the whole block meets it. Registering the watermark level in bng_dma would fix it and delay IRQ_STATUS.WATERMARK by one cycle. |
 | Fast-corner cell arcs in the flow's repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks (STA-1111). Sign-off timing reads each corner alone and times them, but the flow's own steps time both corners in one session built from the SS cells, so hold repair at BC does not see them (implementation document, section 4.1). The bng_ingress, bng_regs and bng_dma figures were taken in that shared session before the change, so their BC figures leave those arcs out. The fakeram models have one corner only. |
