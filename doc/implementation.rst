@@ -787,10 +787,10 @@ where the unit was run alone.
 ================  =======  ================================================
 Unit              Cells    State
 ================  =======  ================================================
-bng_sched         26,780   started, STAGE_SCHED when this section was
-                           written
-bng_ratrec        39,257   started, STAGE_RATREC when this section was
-                           written
+bng_sched         26,780   started, in detailed routing when this section
+                           was written
+bng_ratrec        39,257   started, in global routing when this section
+                           was written
 bng_crc           27,868   not run, with the memory limit of syn/config.mk
                            raised for its two constant tables
 bng_sc_ctrl       5,653    not run, a first layout at 40 percent utilization
