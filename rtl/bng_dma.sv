@@ -353,6 +353,7 @@ module bng_dma
   // ==========================================================================
 
   logic [RING_IDX_W-1:0] unread;
+  logic                  watermark_q;
 
   always_comb begin
     unread = wr_ptr_q[RING_IDX_W-1:0] - ring_rd_i[RING_IDX_W-1:0];
@@ -365,9 +366,21 @@ module bng_dma
   assign ring_full_o = (ring_size_i == '0)
                     || ((wr_ptr_q[RING_IDX_W-1:0] == ring_rd_i[RING_IDX_W-1:0])
                         && (wr_ptr_q[RING_IDX_W] != ring_rd_i[RING_IDX_W]));
-  assign watermark_o = (ring_watermark_i != '0) && (unread >= ring_watermark_i);
   assign axi_idle_o = (outstanding_q == '0);
   assign dma_idle_o = fifo_empty && (outstanding_q == '0);
+
+  // The level is registered so that the path from the RING_RD and
+  // RING_WATERMARK flops in bng_regs ends here rather than back in bng_regs.
+  // IRQ_STATUS.WATERMARK therefore follows the unread count one cycle late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watermark_q <= 1'b0;
+    end else begin
+      watermark_q <= (ring_watermark_i != '0) && (unread >= ring_watermark_i);
+    end
+  end
+
+  assign watermark_o = watermark_q;
 
   // ==========================================================================
   // Assertions
@@ -402,6 +415,11 @@ module bng_dma
     `BNG_ASSERT(ResultFromOwnCore, result_valid_i[c] |-> (result_i[c].job.core == CORE_W'(c)))
   end
 
+  // A record of another core never enters the FIFO while core 0 offers a
+  // result, so core 0 goes first when two cores finish in one cycle
+  `BNG_ASSERT(CoreZeroQueuedFirst,
+              (fifo_push && !end_grant && (granted_core != '0)) |-> !result_valid_i[0])
+
   `BNG_ASSERT_STABLE(EndStable, end_valid_i, end_ready_o, end_i)
   `BNG_ASSERT_STABLE(AwStable, m_axi_awvalid_o, m_axi_awready_i, m_axi_awaddr_o)
   `BNG_ASSERT_STABLE(WStable, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wlast_o})
@@ -416,5 +434,6 @@ module bng_dma
   `BNG_ASSERT_KNOWN(AwValidKnown, m_axi_awvalid_o)
   `BNG_ASSERT_KNOWN(WValidKnown, m_axi_wvalid_o)
   `BNG_ASSERT_KNOWN(BValidKnown, m_axi_bvalid_i)
+  `BNG_ASSERT_KNOWN(WatermarkKnown, watermark_o)
 
 endmodule

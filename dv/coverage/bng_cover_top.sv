@@ -328,6 +328,11 @@ module bng_cover_top
   cover property (@(posedge clk_i) disable iff (!rst_n)
     result_valid_i == '1 && result_valid_q == '0);
 
+  // bng_dma asserts that core 0's record is queued first
+  BothCoresDetectTogether :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+    result_valid_i == '1 && result_valid_q == '0 && result_detected_i == '1);
+
   // ==========================================================================
   // Stream, ring and bus
   // ==========================================================================
