@@ -384,9 +384,12 @@ passed on it unchanged.
        the period its port budgets leave. The whole-block synthesis meets
        timing on the same path.
      - medium
-     - Not fixed. Registering the watermark level in bng_dma is proposed,
-       which makes IRQ_STATUS.WATERMARK follow one cycle later.
-     - make pnr UNIT=bng_dma (known issue)
+     - The watermark level is registered in bng_dma, so IRQ_STATUS.WATERMARK
+       and the interrupt follow one cycle later. make synth TOP=bng_dma gives
+       +760.1 ps on the path into the new register. The unit has not been
+       laid out again.
+     - make synth TOP=bng_dma, test-top ring_race (timing of the level and
+       irq_o), make pnr UNIT=bng_dma not rerun (known issue)
 
 The corners that coverage and the earlier known issues left open are closed
 by the tests and proofs in the table below.

@@ -315,6 +315,10 @@ bng_psum           68,359   -1.0 ps      rd_chunk_i through the read port to rd_
 bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
                                          read port, 4 endpoints
 bng_crc            27,868   +79.4 ps
+bng_dma            11,012   +161.4 ps    ring_size_i to ring_full_o; before the
+                                         watermark level was registered 11,010
+                                         cells and -258.6 ps from ring_rd_i
+                                         through the unread count to watermark_o
 bng_sc_ctrl        5,653    +352.2 ps    flag_valid_i to step_valid_o
 bng_list_sort      9,677    +997.7 ps
 bng_chanbuf        77,488   +998.5 ps    decode pointer through the read
@@ -660,11 +664,14 @@ bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1  0     0
 bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0  0     0
 ================  ======  ======  ======  ====  ======  ======  =====  ====  ====
 
-bng_dma misses setup at WC on the path from ring_rd_i through the unread
+bng_dma missed setup at WC on the path from ring_rd_i through the unread
 count and the watermark compare to watermark_o, a path from an input to an
-output that has 20 percent of the period inside the unit. Registering the
-watermark level in bng_dma is the proposed fix. It is not applied, because it
-delays IRQ_STATUS.WATERMARK by one cycle.
+output that has 20 percent of the period inside the unit. The watermark level
+has since been registered in bng_dma, which delays IRQ_STATUS.WATERMARK and
+the interrupt by one cycle. The bng_dma rows above are from the layout before
+that change, and the unit has not been laid out again. make synth TOP=bng_dma
+gives +760.1 ps on the path from ring_rd_i into the new register and +161.4 ps
+for the unit (section 3.4).
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
 layout took 62 minutes on a loaded machine, 52 of them in detailed routing,

@@ -251,6 +251,16 @@ CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
 irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered, so it follows an
 event or a write of IRQ_ENABLE by one cycle.
 
+IRQ_STATUS.WATERMARK is registered in the DMA, which compares the unread count
+(section 5.5) with RING_WATERMARK in every cycle. The level therefore changes
+at the rising edge after the one at which RING_RD, RING_WR or RING_WATERMARK
+changes. These are the edge that completes a write of RING_RD, RING_WATERMARK,
+RING_BASE or RING_SIZE and the edge that accepts a write response. A read in
+the transfer that directly follows such a write returns the level from before
+the write, and the transfer after it returns the new level. irq_o follows the
+level one cycle later, at the second rising edge after the write or the write
+response. The level is 0 in reset and while RING_WATERMARK is 0.
+
 The block itself changes only STATUS, IRQ_STATUS, OCCASION, FILL_LENn,
 RING_WR and the counters. Every other register, SCAN_START and CTRL.HALT
 included, changes only by an APB write or a reset, so an APB write can meet a
@@ -486,7 +496,7 @@ counter at 2^32 - 1 and an increment            the counter stays at 2^32 - 1
 IRQ_STATUS write of 1 and a new event of that   the bit stays set
 bit, same cycle
 IRQ_STATUS write and a change of the            no effect on the bit, which follows the
-WATERMARK level                                 unread count
+WATERMARK level                                 unread count one cycle later (section 3.1)
 read of a register that changes during the      the value at the end of the setup phase is
 transfer                                        returned
 GO or CTRL write and the next APB transfer      a read in the directly following transfer
@@ -509,9 +519,13 @@ GO while a GO is pending                        the pending GO is cancelled, its
 GO with REUSE and a first beat for the same     the fill starts, and the occasion starts after
 buffer in the cycle the occasion would start    its TLAST and consumes it
 firmware writes RING_RD while the DMA advances  both take effect, and the unread count uses the
-RING_WR                                         new values in the next cycle. The write is
-                                                checked against RING_WR at the end of its
-                                                setup phase
+RING_WR                                         new values in the next cycle and WATERMARK in the
+                                                cycle after. The write is checked against
+                                                RING_WR at the end of its setup phase
+RING_RD or RING_WATERMARK write and the next    a read of IRQ_STATUS in the directly following
+APB transfer                                    transfer returns WATERMARK from before the
+                                                write, and the transfer after it returns the
+                                                new level (section 3.1)
 RING_BASE or RING_SIZE write and a result       the write is judged in its access cycle. If
 arriving at the DMA                             it is accepted, the result goes to the new ring.
                                                 A result taken in the access cycle itself may

@@ -108,10 +108,18 @@ ring_race           four-slot ring full with one end record waiting. RING_RD
                     cycle around the waiting record's write response: a read
                     of RING_WR, a RING_RD write (both take effect), a RING_RD
                     write to the new RING_WR (accepted exactly when a read
-                    would see RING_WR moved) and a write of 1 to every
-                    IRQ_STATUS bit (WATERMARK follows the unread count).
-                    RING_FULL and WATERMARK are checked against the pointers
-                    after each trial
+                    would see RING_WR moved), a write of 1 to every
+                    IRQ_STATUS bit (WATERMARK follows the unread count) and a
+                    read of IRQ_STATUS, which must see the response one cycle
+                    later than a read of RING_WR does. irq_o must fall in the
+                    third cycle after the RING_RD write and rise in the third
+                    cycle after the response. RING_FULL and WATERMARK are
+                    checked against the pointers after each trial. Then
+                    RING_WATERMARK is written four times and RING_RD once,
+                    each flipping the level, with IRQ_STATUS read in the
+                    directly following transfer (level from before the
+                    write), in the transfer after (new level), and irq_o
+                    changing in the third cycle after the write
 ctrl_race           DISCARD1 against the TLAST of a fill, HALT against the
                     start of a replayed occasion's first burst, and ABORT
                     against the TLAST that lets a pending GO start (placed
@@ -540,6 +548,8 @@ EarlyTermination          result of an early-terminated decode          none
 DetectionNegativeMargin   ue detection with a negative margin           neg_margin
 BothCoresOffer            both cores offer a result in one cycle        ring_both
 BothCoresFinishTogether   both cores raise a result in the same cycle   scan tests
+BothDetectCore0First      both cores offer a detection and core 0's     ring_both
+                          is taken
 FillOverflow              fill past 16,384 LLRs                         overflow
 BeatDropped               beat dropped outside a fill                   no_marker
 FillCut                   fill cut by a new first beat                  cut_fill
@@ -577,6 +587,13 @@ ScanNegativeMargin        unflagged scan result with a negative margin  scan_noi
 
 The repetition sum never saturates, because E is at most four times N and the
 store holds 6-bit LLRs, so the largest sum is four times 31.
+
+The order of two records that meet at the DMA does not show at the ports,
+because the ring holds them in the order they were queued and nothing tells
+which decode ended first. The assertion CoreZeroQueuedFirst in bng_dma checks
+in every simulation that no record of core 1 enters the result FIFO while core
+0 offers a result, and BothDetectCore0First counts the cycles in which
+the rule decides the order.
 
 The RTL's own points are listed below.
 
@@ -1009,9 +1026,6 @@ the specification.
 ==========================================  ====================================
 Case                                        Waits for
 ==========================================  ====================================
-two cores completing in the same cycle,     a check inside the block, because
-core 0's record first                       the ports cannot show that two
-                                            decodes ended in one cycle
 counter saturation at 2^32 - 1              a property in bng_regs, because no
                                             test reaches it from the ports
 ==========================================  ====================================

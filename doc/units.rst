@@ -240,7 +240,9 @@ whose result cannot leave therefore stalls, and no result is overwritten.
 The scheduler queues one end_info_t per accepted GO, in GO order, on a
 valid/ready pair (end_valid_o, end_o, end_ready_i). The DMA accepts core 0's
 result first, then core 1's, then an end record, one per cycle, so an end
-record queued after its occasion's last result is written after it.
+record queued after its occasion's last result is written after it. An
+assertion in bng_dma (CoreZeroQueuedFirst) checks in every simulation that no
+record of core 1 enters the result FIFO while core 0 offers a result.
 
 9. DMA and Register File
 ========================
@@ -259,7 +261,8 @@ halt_i                 regs>dma    CTRL.HALT
 ring_wr_o              dma>regs    RING_WR, index and wrap bit
 ring_full_o            dma>regs    STATUS.RING_FULL
 watermark_o            dma>regs    unread records >= RING_WATERMARK, and
-                                   RING_WATERMARK not 0
+                                   RING_WATERMARK not 0, registered one
+                                   cycle after the unread count
 axi_idle_o             dma>regs    STATUS.AXI_IDLE
 dma_idle_o             dma>regs    FIFO empty and no record in progress
 occ_done_o             dma>regs    end record's write response (pulse)

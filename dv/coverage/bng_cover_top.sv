@@ -328,10 +328,10 @@ module bng_cover_top
   cover property (@(posedge clk_i) disable iff (!rst_n)
     result_valid_i == '1 && result_valid_q == '0);
 
-  // bng_dma asserts that core 0's record is queued first
-  BothCoresDetectTogether :
+  // Both records compete for the result FIFO, which bng_dma gives to core 0
+  BothDetectCore0First :
   cover property (@(posedge clk_i) disable iff (!rst_n)
-    result_valid_i == '1 && result_valid_q == '0 && result_detected_i == '1);
+    result_valid_i == '1 && result_detected_i == '1 && result_fire[0]);
 
   // ==========================================================================
   // Stream, ring and bus

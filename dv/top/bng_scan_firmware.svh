@@ -165,7 +165,14 @@ class bng_scan_firmware;
       ring_rd = next(ring_rd);
       taken++;
     end
-    if (taken > 0) apb.write(BNG_REG_RING_RD, ring_rd);
+    if (taken > 0) begin
+      apb.write(BNG_REG_RING_RD, ring_rd);
+
+      // irq_o follows a RING_RD write only in the third cycle after its
+      // access phase, so the service waits one cycle more before it returns
+      // and does not take the interrupt of the records it has just read
+      @(negedge vif.clk_i);
+    end
   endtask
 
   function int unsigned next(int unsigned pointer);

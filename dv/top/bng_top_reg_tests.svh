@@ -1241,8 +1241,10 @@ class bng_top_reg_tests;
   // lets that record be written, and a second access is placed around its
   // write response: a read of RING_WR, a write that moves RING_RD on by two
   // more, a write of RING_RD to the slot after the new record, which is
-  // legal only once RING_WR has moved at the end of the setup phase, and a
-  // write of 1 to every IRQ_STATUS bit while the WATERMARK level rises.
+  // legal only once RING_WR has moved at the end of the setup phase, a
+  // write of 1 to every IRQ_STATUS bit while the WATERMARK level rises, and
+  // a read of the level itself. The watermark is the ring size, so the
+  // level falls with the first RING_RD write and rises with the response.
   localparam int RaceSlots = 4;
 
   int unsigned race_rd;
@@ -1252,32 +1254,67 @@ class bng_top_reg_tests;
     RACE_READ,
     RACE_MOVE,
     RACE_CATCH,
-    RACE_CLEAR
+    RACE_CLEAR,
+    RACE_LEVEL
   } race_e;
 
   task automatic t_ring_race();
     bit visible[int];
     bit accepted[int];
+    bit level[int];
     int latency = -1;
     fw.serve = 1'b0;
     sfw.serve = 1'b0;
     quiet_memory();
-    setup_ring_build(RaceSlots, RaceSlots, 0);
+    setup_ring_build(RaceSlots, RaceSlots, BNG_IRQ_WATERMARK);
     race_rd = 0;
     race_checked = 0;
     fork
       watch_responses();
+      watch_irq();
     join_none
 
-    for (int op = RACE_READ; op <= RACE_CLEAR; op++) begin
+    for (int op = RACE_READ; op <= RACE_LEVEL; op++) begin
       for (int offset = -8; offset <= 4; offset++) begin
         int seen;
-        race_trial(race_e'(op), offset, latency, seen, visible, accepted);
+        race_trial(race_e'(op), offset, latency, seen, visible, accepted, level);
       end
     end
     judge_catch(visible, accepted);
+    judge_level(visible, level);
+    level_writes();
     ring_move();
   endtask
+
+  // Cycles in which irq_o rose and fell
+  longint unsigned irq_rises[$];
+  longint unsigned irq_falls[$];
+
+  task automatic watch_irq();
+    logic last = 1'b0;
+    forever begin
+      @(negedge env.pvif.clk_i);
+      #(SettlePs + 1);
+      if (env.pvif.rst_ni && env.pvif.irq !== last) begin
+        if (env.pvif.irq === 1'b1) irq_rises.push_back(env.pvif.cycle);
+        else irq_falls.push_back(env.pvif.cycle);
+      end
+      last = env.pvif.irq;
+    end
+  endtask
+
+  // The interrupt of the WATERMARK level changes in the third cycle after an
+  // access phase or a write response, one cycle after the level
+  function void expect_irq_edge(string what, bit rise, longint unsigned event_cycle);
+    longint unsigned expected = event_cycle + 3;
+    if (rise) begin
+      foreach (irq_rises[k]) if (irq_rises[k] == expected) return;
+    end else begin
+      foreach (irq_falls[k]) if (irq_falls[k] == expected) return;
+    end
+    bng_log::error($sformatf("%s: irq_o does not %s in cycle %0d, three cycles after cycle %0d", what,
+                             rise ? "rise" : "fall", expected, event_cycle));
+  endfunction
 
   function int unsigned ring_next(int unsigned pointer, int steps = 1);
     for (int k = 0; k < steps; k++) pointer = scan_build ? sfw.next(pointer) : fw.next(pointer);
@@ -1339,9 +1376,9 @@ class bng_top_reg_tests;
   endtask
 
   task automatic race_trial(race_e op, int offset, ref int latency, output int seen, ref bit visible[int],
-                            ref bit accepted[int]);
-    string names[4] = '{"read of RING_WR", "RING_RD write", "RING_RD write to the new RING_WR",
-                        "IRQ_STATUS write"};
+                            ref bit accepted[int], ref bit level[int]);
+    string names[5] = '{"read of RING_WR", "RING_RD write", "RING_RD write to the new RING_WR",
+                        "IRQ_STATUS write", "read of IRQ_STATUS"};
     int unsigned wr;
     int unsigned rd;
     int unsigned rdata;
@@ -1391,12 +1428,16 @@ class bng_top_reg_tests;
         addr = BNG_REG_RING_RD;
         data = ring_next(wr);
       end
+      RACE_LEVEL: begin
+        addr = BNG_REG_IRQ_STATUS;
+        data = 0;
+      end
       default: begin
         addr = BNG_REG_IRQ_STATUS;
         data = BNG_IRQ_ALL;
       end
     endcase
-    timed_access(op != RACE_READ, addr, data, access, rdata, error);
+    timed_access(op != RACE_READ && op != RACE_LEVEL, addr, data, access, rdata, error);
     wait_response(prior + 1, what, response);
     seen = int'(response - access);
     env.cycles(20);
@@ -1427,6 +1468,13 @@ class bng_top_reg_tests;
             bng_log::error($sformatf("%s at %0d cycles: RING_RD %05h after PSLVERR %0d", what, seen, rd_after,
                                      error));
         end
+        RACE_LEVEL: begin
+          if (error) bng_log::error($sformatf("%s: PSLVERR", what));
+          record_outcome(what, level, seen, (rdata & BNG_IRQ_WATERMARK) != 0);
+          if (rd_after != ring_next(rd)) bng_log::error($sformatf("%s: RING_RD %05h", what, rd_after));
+          expect_irq_edge($sformatf("%s, RING_RD write", what), 1'b0, first);
+          expect_irq_edge($sformatf("%s, write response", what), 1'b1, response);
+        end
         default: begin
           if (error) bng_log::error($sformatf("%s: PSLVERR", what));
           if (rd_after != ring_next(rd)) bng_log::error($sformatf("%s: RING_RD %05h", what, rd_after));
@@ -1434,6 +1482,75 @@ class bng_top_reg_tests;
       endcase
       race_check_records(wr_after);
     end
+  endtask
+
+  // The WATERMARK level is registered after the unread count, so a read
+  // sees a write response one cycle later than it sees RING_WR move
+  function void judge_level(bit visible[int], bit level[int]);
+    int both = 0;
+    bit rose = 1'b0;
+    bit low = 1'b0;
+    foreach (level[offset]) begin
+      if (!visible.exists(offset + 1)) continue;
+      both++;
+      rose |= level[offset];
+      low |= !level[offset];
+      if (level[offset] != visible[offset + 1])
+        bng_log::error($sformatf("ring_race: a write response %0d cycles from the access phase is %s the WATERMARK level, but one a cycle later is %s a read of RING_WR",
+                                 offset, level[offset] ? "seen in" : "not seen in",
+                                 visible[offset + 1] ? "seen by" : "not seen by"));
+    end
+    if (both < 3 || !rose || !low)
+      bng_log::error($sformatf("ring_race: %0d level offsets against RING_WR, level high %0d, low %0d: the sweep missed the response",
+                               both, rose, low));
+    else
+      bng_log::note($sformatf("ring_race: the WATERMARK level follows RING_WR by one cycle at %0d response offsets",
+                              both));
+  endfunction
+
+  // RING_WATERMARK and RING_RD writes against IRQ_STATUS reads in the
+  // transfer directly after them and in the one after that, with irq_o
+  // following the level. The ring is full after the sweep.
+  task automatic level_writes();
+    int unsigned wr;
+    int unsigned rd;
+    race_state("before the level writes", wr, rd);
+    if (unread(wr, rd) != RaceSlots) begin
+      bng_log::error($sformatf("ring_race: %0d unread records after the sweep, expected %0d", unread(wr, rd),
+                               RaceSlots));
+      return;
+    end
+    level_pair("RING_WATERMARK above the unread count", BNG_REG_RING_WATERMARK, RaceSlots + 1, 1'b1);
+    level_pair("RING_WATERMARK at the unread count", BNG_REG_RING_WATERMARK, RaceSlots, 1'b0);
+    level_pair("RING_WATERMARK of 0", BNG_REG_RING_WATERMARK, 0, 1'b1);
+    level_pair("RING_WATERMARK of 1", BNG_REG_RING_WATERMARK, 1, 1'b0);
+    level_pair("RING_RD to RING_WR", BNG_REG_RING_RD, wr, 1'b1);
+    race_check_records(wr);
+  endtask
+
+  // One write that flips the level, then two reads at the smallest spacing
+  task automatic level_pair(string what, int unsigned addr, int unsigned data, bit old_level);
+    longint unsigned access = env.pvif.cycle + 2;
+    int unsigned unused;
+    int unsigned first;
+    int unsigned second;
+    bit write_error;
+    bit first_error;
+    bit second_error;
+    timed_access(1'b1, addr, data, access, unused, write_error);
+    timed_access(1'b0, BNG_REG_IRQ_STATUS, 0, access + 2, first, first_error, 1'b1);
+    timed_access(1'b0, BNG_REG_IRQ_STATUS, 0, access + 4, second, second_error, 1'b1);
+    env.cycles(2);
+    if (write_error || first_error || second_error)
+      bng_log::error($sformatf("level after %s: PSLVERR %0d on the write, %0d and %0d on the reads", what,
+                               write_error, first_error, second_error));
+    if (((first & BNG_IRQ_WATERMARK) != 0) != old_level)
+      bng_log::error($sformatf("level after %s: IRQ_STATUS reads %08h in the directly following transfer, expected WATERMARK %0d from before the write",
+                               what, first, old_level));
+    if (((second & BNG_IRQ_WATERMARK) != 0) != !old_level)
+      bng_log::error($sformatf("level after %s: IRQ_STATUS reads %08h in the transfer after, expected WATERMARK %0d",
+                               what, second, !old_level));
+    expect_irq_edge(what, !old_level, access);
   endtask
 
   // The RING_RD check uses RING_WR as a read in the same access phase
