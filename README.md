@@ -260,5 +260,5 @@ a weakness found by a test or by reasoning.
 | Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count and require both outcomes within the swept window. The cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was, and so the exact cycle of the rule, is not checked. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
-| Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
+| Two cores completing in the same cycle | The ports do not show which decode ended first, so the rule that core 0's record is queued first is checked in every simulation by an assertion in bng_dma (CoreZeroQueuedFirst) and not by a test at the ports. Its cover point BothDetectCore0First is reached in ring_both, where both cores wait with detections behind a full ring, but no test makes two detecting decodes end in the same cycle. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
