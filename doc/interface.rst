@@ -258,8 +258,9 @@ changes. These are the edge that completes a write of RING_RD, RING_WATERMARK,
 RING_BASE or RING_SIZE and the edge that accepts a write response. A read in
 the transfer that directly follows such a write returns the level from before
 the write, and the transfer after it returns the new level. irq_o follows the
-level one cycle later, at the second rising edge after the write or the write
-response. The level is 0 in reset and while RING_WATERMARK is 0.
+level one rising edge later, which is the second rising edge after the one
+that completes the write or accepts the write response. The level is 0 in
+reset and while RING_WATERMARK is 0.
 
 The block itself changes only STATUS, IRQ_STATUS, OCCASION, FILL_LENn,
 RING_WR and the counters. Every other register, SCAN_START and CTRL.HALT
