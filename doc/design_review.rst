@@ -386,7 +386,7 @@ passed on it unchanged.
      - medium
      - The watermark level is registered in bng_dma, so IRQ_STATUS.WATERMARK
        and the interrupt follow one cycle later. make synth TOP=bng_dma gives
-       +760.1 ps on the path into the new register. The unit has not been
+       +768.3 ps on the path into the new register. The unit has not been
        laid out again.
      - make synth TOP=bng_dma, test-top ring_race (timing of the level and
        irq_o), make pnr UNIT=bng_dma not rerun (known issue)

@@ -315,9 +315,9 @@ bng_psum           68,359   -1.0 ps      rd_chunk_i through the read port to rd_
 bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
                                          read port, 4 endpoints
 bng_crc            27,868   +79.4 ps
-bng_dma            11,012   +161.4 ps    ring_size_i to ring_full_o; before the
-                                         watermark level was registered 11,010
-                                         cells and -258.6 ps from ring_rd_i
+bng_dma            11,916   +134.0 ps    ring_rd_i to ring_full_o; before the
+                                         watermark level was registered 11,895
+                                         cells and -264.9 ps from ring_rd_i
                                          through the unread count to watermark_o
 bng_sc_ctrl        5,653    +352.2 ps    flag_valid_i to step_valid_o
 bng_list_sort      9,677    +997.7 ps
@@ -337,6 +337,12 @@ rd_o lead to flops of the stage copies and the leaf processors. dec_buf_i of
 both channel buffer sub-units is the decode pointer register of bng_chanbuf.
 The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
 controller's label lookup passes alone with a full input budget on labels_i.
+
+In bng_dma the ring pointers wrap when the incremented index equals
+RING_SIZE. With the equivalent test of the index against RING_SIZE - 1, ABC
+shared the borrow chain of RING_SIZE - 1 with the RING_SIZE = 0 term of
+ring_full_o, and the unit alone missed by 23.0 ps from ring_size_i to
+ring_full_o once the watermark level was registered.
 
 3.5 Failing Paths
 -----------------
@@ -670,7 +676,7 @@ output that has 20 percent of the period inside the unit. The watermark level
 has since been registered in bng_dma, which delays IRQ_STATUS.WATERMARK and
 the interrupt by one cycle. The bng_dma rows above are from the layout before
 that change, and the unit has not been laid out again. make synth TOP=bng_dma
-gives +760.1 ps on the path from ring_rd_i into the new register and +161.4 ps
+gives +768.3 ps on the path from ring_rd_i into the new register and +134.0 ps
 for the unit (section 3.4).
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its

@@ -178,7 +178,7 @@ The figures below were measured in this tree by the make target named.
 | the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,272 / 8,184 cycles, target 13,000         |
 | 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,127 cycles, target 13,000             |
 | whole ue build, ASAP7 slow corner, before layout | `make synth`          | 1,446,092 cells (679,774 a core), worst setup slack +195.0 ps, no failing endpoint, worst hold slack +43.2 ps with an ideal clock |
-| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_chanbuf_llr +248.4 ps (37,104 cells), bng_chanbuf_setup +226.7 ps (38,382 cells), bng_psum and bng_list -1.0 ps (bng_psum before its rewrite for simulation speed), bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3), bng_dma +161.4 ps (11,012 cells) with the watermark level registered, against -258.6 ps before |
+| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_chanbuf_llr +248.4 ps (37,104 cells), bng_chanbuf_setup +226.7 ps (38,382 cells), bng_psum and bng_list -1.0 ps (bng_psum before its rewrite for simulation speed), bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3), bng_dma +134.0 ps (11,916 cells) with the watermark level registered, against -264.9 ps before |
 | top-level latency test, SEED = 7, no coverage   | `make test-top-latency` | 6,770 cycles/s after the partial-sum rewrite against 2,300 before (both -O2); coverage instrumentation costs about 1.6 times that |
 | whole scan build, ASAP7 slow corner, before layout | `make synth VARIANT=scan` | 1,423,904 cells, worst setup slack +180.5 ps, no failing endpoint, worst hold slack +38.4 ps with an ideal clock, 45 minutes and 3.9 GB |
 | bng_ingress laid out, two CCE buffers of two fakeram7_2048x39 each | `make pnr UNIT=bng_ingress` | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 40.4% utilization, 0 DRC, 0 antenna |
@@ -251,7 +251,7 @@ a weakness found by a test or by reasoning.
 |------|--------|
 | Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which missed setup at WC before its watermark level was registered (next row). bng_list_sort, bng_sc_ctrl, bng_sc_lane_copy, bng_sched, bng_sc_lane_fg, bng_crc, bng_ratrec, bng_sc_order, bng_sc_reduce and bng_psum take about an hour each here and did not finish. bng_chanbuf (77,488 cells) is laid out through its sub-units bng_chanbuf_llr (37,104 cells) and bng_chanbuf_setup (38,382), which are within the size that lays out here but have not been run. The glue of bng_chanbuf (2,002 cells), bng_sc_leaf (42,180), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
 | Channel buffer proof not finished by its target | `make eqy-chanbuf` proved 25 of the 26 partitions of bng_chanbuf against its version before the split into bng_chanbuf_llr and bng_chanbuf_setup. The partition of the node labels of both buffers and the labeler's 3,069 output bits timed out in SAT and had no result under abc pdr after 38 minutes, on a machine at a load of about 30. It was proved outside eqy with equiv_simple and equiv_induct of Yosys, which the target does not run. |
-| bng_dma watermark path | Laid out alone, bng_dma missed 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. The level is now registered in bng_dma, so IRQ_STATUS.WATERMARK and the interrupt follow one cycle later, and `make synth TOP=bng_dma` gives +760.1 ps on that path and +161.4 ps for the unit. The routed figures are from before the change, and the unit has not been laid out again. |
+| bng_dma watermark path | Laid out alone, bng_dma missed 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. The level is now registered in bng_dma, so IRQ_STATUS.WATERMARK and the interrupt follow one cycle later, and `make synth TOP=bng_dma` gives +768.3 ps on that path and +134.0 ps for the unit. The routed figures are from before the change, and the unit has not been laid out again. |
 | Fast-corner cell arcs | OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the BC library are not found in the WC cells. How those arcs are timed at BC was not checked. The fakeram models have one corner only. |
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
