@@ -68,7 +68,11 @@ module bng_dma
   function automatic ring_ptr_t ring_next(ring_ptr_t ptr, logic [RING_IDX_W-1:0] size);
     ring_ptr_t next;
     next = ptr;
-    if (RING_IDX_W'(ptr[RING_IDX_W-1:0] + 1'b1) == size) begin
+
+    // The wrap is found on the incremented index, because a compare with
+    // size - 1 let synthesis share its borrow chain with the size test of
+    // ring_full_o, which then missed timing
+    if (ptr[RING_IDX_W-1:0] + 1'b1 == size) begin
       next[RING_IDX_W-1:0] = '0;
       next[RING_IDX_W] = !ptr[RING_IDX_W];
     end else begin
