@@ -453,10 +453,7 @@ bng_regs           psel_i, penable_i,  pslverr_o            a refused GO or ring
                    dma_idle_i
 bng_regs           psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
                    pwrite_i                                                             block +331.4
-bng_dma            ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
-                   ring_size_i,
-                   ring_watermark_i
-bng_dma            ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
+bng_dma            ring_rd_i,          ring_full_o          not needed, see below       alone +134.0   synth
                    ring_size_i
 bng_dma            result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
                    result_i,           end_ready_o          handshakes. A result
@@ -571,13 +568,14 @@ bng_rntirec        result_i,           result_o,            margin filter on the
                                                             build)
 =================  ==================  ===================  ==========================  =============  ======
 
-Three of the paths are not needed. Registering watermark_o in bng_dma delays
-IRQ_STATUS.WATERMARK by one cycle and is listed in the known issues.
-ring_full_o can be registered in the same way, which delays STATUS.RING_FULL by
-one cycle. prdata_o of bng_regs is the read data register gated by the access,
-and driving it from the register directly removes the path from psel_i,
-penable_i and pwrite_i to prdata_o of bng_top. None of the three is applied
-here, because each changes what the ports show in some cycle.
+Two of the paths are not needed. ring_full_o of bng_dma can be registered,
+which delays STATUS.RING_FULL by one cycle. prdata_o of bng_regs is the read
+data register gated by the access, and driving it from the register directly
+removes the path from psel_i, penable_i and pwrite_i to prdata_o of bng_top.
+Neither is applied here, because each changes what the ports show in some
+cycle. watermark_o of bng_dma was a third such path, with -264.9 ps alone, and
+is now taken from a register, so IRQ_STATUS.WATERMARK follows the unread count
+one cycle later (Bingen-SCL Interface, section 3.1).
 
 4. Layout
 =========
