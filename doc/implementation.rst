@@ -321,6 +321,10 @@ bng_sc_order       26,992   -42.6 ps     sort registers to next_mag_o (22
 bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
                                          read port, 4 endpoints
 bng_crc            27,868   +79.4 ps
+bng_dma            11,916   +134.0 ps    ring_rd_i to ring_full_o; before the
+                                         watermark level was registered 11,895
+                                         cells and -264.9 ps from ring_rd_i
+                                         through the unread count to watermark_o
 bng_sc_ctrl        5,653    +352.2 ps    flag_valid_i to step_valid_o
 bng_list_sort      9,677    +997.7 ps
 bng_chanbuf        77,488   +998.5 ps    decode pointer through the read
@@ -343,6 +347,12 @@ dec_buf_i of both channel buffer sub-units is the decode pointer register of
 bng_chanbuf.
 The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
 controller's label lookup passes alone with a full input budget on labels_i.
+
+In bng_dma the ring pointers wrap when the incremented index equals
+RING_SIZE. With the equivalent test of the index against RING_SIZE - 1, ABC
+shared the borrow chain of RING_SIZE - 1 with the RING_SIZE = 0 term of
+ring_full_o, and the unit alone missed by 23.0 ps from ring_size_i to
+ring_full_o once the watermark level was registered.
 
 3.5 Failing Paths
 -----------------
@@ -453,10 +463,7 @@ bng_regs           psel_i, penable_i,  pslverr_o            a refused GO or ring
                    dma_idle_i
 bng_regs           psel_i, penable_i,  prdata_o             not needed, see below       alone +300.5   synth
                    pwrite_i                                                             block +331.4
-bng_dma            ring_rd_i,          watermark_o          not needed, see below       alone -264.9   synth
-                   ring_size_i,
-                   ring_watermark_i
-bng_dma            ring_rd_i,          ring_full_o          not needed, see below       alone +66.1    synth
+bng_dma            ring_rd_i,          ring_full_o          not needed, see below       alone +134.0   synth
                    ring_size_i
 bng_dma            result_valid_i,     result_ready_o,      arbitration of the result   alone +230.4   synth
                    result_i,           end_ready_o          handshakes. A result
@@ -571,13 +578,14 @@ bng_rntirec        result_i,           result_o,            margin filter on the
                                                             build)
 =================  ==================  ===================  ==========================  =============  ======
 
-Three of the paths are not needed. Registering watermark_o in bng_dma delays
-IRQ_STATUS.WATERMARK by one cycle and is listed in the known issues.
-ring_full_o can be registered in the same way, which delays STATUS.RING_FULL by
-one cycle. prdata_o of bng_regs is the read data register gated by the access,
-and driving it from the register directly removes the path from psel_i,
-penable_i and pwrite_i to prdata_o of bng_top. None of the three is applied
-here, because each changes what the ports show in some cycle.
+Two of the paths are not needed. ring_full_o of bng_dma can be registered,
+which delays STATUS.RING_FULL by one cycle. prdata_o of bng_regs is the read
+data register gated by the access, and driving it from the register directly
+removes the path from psel_i, penable_i and pwrite_i to prdata_o of bng_top.
+Neither is applied here, because each changes what the ports show in some
+cycle. watermark_o of bng_dma was a third such path, with -264.9 ps alone, and
+is now taken from a register, so IRQ_STATUS.WATERMARK follows the unread count
+one cycle later (Bingen-SCL Interface, section 3.1).
 
 4. Layout
 =========
@@ -758,11 +766,14 @@ both corners in one session, so their BC figures leave out the
 condition-free FF arcs. Their layouts were not repeated. bng_rntirec is a
 unit of the scan build, laid out with make pnr VARIANT=scan.
 
-bng_dma misses setup at WC on the path from ring_rd_i through the unread
+bng_dma missed setup at WC on the path from ring_rd_i through the unread
 count and the watermark compare to watermark_o, a path from an input to an
-output that has 20 percent of the period inside the unit. Registering the
-watermark level in bng_dma is the proposed fix. It is not applied, because it
-delays IRQ_STATUS.WATERMARK by one cycle.
+output that has 20 percent of the period inside the unit. The watermark level
+has since been registered in bng_dma, which delays IRQ_STATUS.WATERMARK and
+the interrupt by one cycle. The bng_dma rows above are from the layout before
+that change, and the unit has not been laid out again. make synth TOP=bng_dma
+gives +768.3 ps on the path from ring_rd_i into the new register and +134.0 ps
+for the unit (section 3.4).
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
 layout took 62 minutes on a loaded machine, 52 of them in detailed routing,

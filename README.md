@@ -180,12 +180,12 @@ The figures below were measured in this tree by the make target named.
 | the same, codewords failing at the last leaf, A = 140 / A = 100 | `make test-top-latency` | 10,272 / 8,184 cycles, target 13,000         |
 | 32 AL 16 decodes at E = 2,048 and 16 AL 4, failing at the last leaf | `make test-top-latency` | 11,127 cycles, target 13,000             |
 | whole ue build, ASAP7 slow corner, before layout | `make synth`          | 1,446,092 cells (679,774 a core), worst setup slack +195.0 ps, no failing endpoint, worst hold slack +43.2 ps with an ideal clock |
-| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_chanbuf_llr +248.4 ps (37,104 cells), bng_chanbuf_setup +226.7 ps (38,382 cells), bng_psum and bng_list -1.0 ps (bng_psum before its rewrite for simulation speed), bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3) |
+| units alone, 40 percent budgets on their ports   | `make synth TOP=<unit>` | bng_sc_leaf +78.9 ps (128,405 cells), bng_crc +79.4 ps, bng_sc_ctrl +352.2 ps, bng_chanbuf_llr +248.4 ps (37,104 cells), bng_chanbuf_setup +226.7 ps (38,382 cells), bng_psum and bng_list -1.0 ps (bng_psum before its rewrite for simulation speed), bng_sc_lanes -1,047.7 ps from ports that flops drive inside the block (implementation document, section 3.3), bng_dma +134.0 ps (11,916 cells) with the watermark level registered, against -264.9 ps before |
 | top-level latency test, SEED = 7, no coverage   | `make test-top-latency` | 6,770 cycles/s after the partial-sum rewrite against 2,300 before (both -O2); coverage instrumentation costs about 1.6 times that |
 | whole scan build, ASAP7 slow corner, before layout | `make synth VARIANT=scan` | 1,423,904 cells, worst setup slack +180.5 ps, no failing endpoint, worst hold slack +38.4 ps with an ideal clock, 45 minutes and 3.9 GB |
 | bng_ingress laid out, two CCE buffers of two fakeram7_2048x39 each | `make pnr UNIT=bng_ingress` | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 40.4% utilization, 0 DRC, 0 antenna |
 | bng_regs laid out                                | `make pnr UNIT=bng_regs` | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 46.1% utilization, 0 DRC, 0 antenna |
-| bng_dma laid out                                 | `make pnr UNIT=bng_dma` | WC setup -322.2 ps (TNS -340.1 ps) from ring_rd_i to watermark_o (known issues), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 43.7% utilization, 0 DRC, 0 antenna |
+| bng_dma laid out, before the watermark level was registered | `make pnr UNIT=bng_dma` | WC setup -322.2 ps (TNS -340.1 ps) from ring_rd_i to watermark_o (known issues), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 43.7% utilization, 0 DRC, 0 antenna |
 | RTL, fixed-point and double-precision models at 1% BLER, nine cases | `make bler` | RTL gap 0.001 to 0.054 dB (-0.004 dB at A = 140, E = 512), target 0.25 dB, every RTL decode bit exact and every RTL count equal to the fixed-point model's (section 3.1) |
 | false alarms of the RTL, A = 140 and A = 40, 4 RNTIs | `make far` | 0 in 200,000 each, limit 2, every decode bit exact (section 3.1) |
 | bng_chanbuf after its split into bng_chanbuf_llr and bng_chanbuf_setup, against commit 5fc9db8 | `make eqy-chanbuf` | 25 of 26 partitions proved by eqy, the partition of the node labels and the labeler proved outside eqy with Yosys's equiv passes (implementation document, section 1.2), so the accuracy figures above stand for the split core |
@@ -252,9 +252,9 @@ a weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which misses setup at WC (next row), all three before sign-off moved to one session per corner, and bng_rntirec of the scan build, which meets timing at both corners. bng_sched and bng_ratrec were started and had not finished when this was written (implementation document, section 4.2). bng_crc, bng_sc_ctrl, bng_sc_lane_copy, bng_sc_lane_fg, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup were not laid out, because the `make bler` and `make far` runs held the processors until shortly before and a layout takes one to two hours here. Alone in `make synth`, bng_sc_reduce misses setup by 332.8 ps and bng_sc_order by 42.6 ps on register-to-output paths, so their layouts are expected to miss WC setup too. bng_psum (72,966 cells) is above the size that lays out here and has no sub-units, and the glue of bng_chanbuf (2,002 cells), bng_sc_leaf (42,180 cells), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
+| Layout incomplete | `make pnr` has laid out bng_ingress and bng_regs, which meet timing at both corners, and bng_dma, which missed setup at WC before its watermark level was registered (next row), all three before sign-off moved to one session per corner, and bng_rntirec of the scan build, which meets timing at both corners. bng_sched and bng_ratrec were started and had not finished when this was written (implementation document, section 4.2). bng_crc, bng_sc_ctrl, bng_sc_lane_copy, bng_sc_lane_fg, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup were not laid out, because the `make bler` and `make far` runs held the processors until shortly before and a layout takes one to two hours here. Alone in `make synth`, bng_sc_reduce misses setup by 332.8 ps and bng_sc_order by 42.6 ps on register-to-output paths, so their layouts are expected to miss WC setup too. bng_psum (72,966 cells) is above the size that lays out here and has no sub-units, and the glue of bng_chanbuf (2,002 cells), bng_sc_leaf (42,180 cells), bng_list (10,754) and bng_sc_lanes (7,280) is laid out only through their sub-units. Each unit is timed against the 40 percent port budgets of the SDC, so paths between units are timed only in `make synth`, before layout. |
 | Channel buffer proof not finished by its target | `make eqy-chanbuf` proved 25 of the 26 partitions of bng_chanbuf against its version before the split into bng_chanbuf_llr and bng_chanbuf_setup. The partition of the node labels of both buffers and the labeler's 3,069 output bits timed out in SAT and had no result under abc pdr after 38 minutes, on a machine at a load of about 30. It was proved outside eqy with equiv_simple and equiv_induct of Yosys, which the target does not run. |
-| bng_dma watermark path | Laid out alone, bng_dma misses 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. `make synth` of the whole block meets it. Registering the watermark level in bng_dma would fix it and delay IRQ_STATUS.WATERMARK by one cycle. |
+| bng_dma watermark path | Laid out alone, bng_dma missed 2,604 ps at WC by 322.2 ps after detailed routing (TNS -340.1 ps, two endpoints) on the path from ring_rd_i through the unread count to watermark_o, an input-to-output path that has 20 percent of the period inside the unit. The level is now registered in bng_dma, so IRQ_STATUS.WATERMARK and the interrupt follow one cycle later, and `make synth TOP=bng_dma` gives +768.3 ps on that path and +134.0 ps for the unit. The routed figures are from before the change, and the unit has not been laid out again. |
 | Fast-corner cell arcs in the flow's repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks (STA-1111). Sign-off timing reads each corner alone and times them, but the flow's own steps time both corners in one session built from the SS cells, so hold repair at BC does not see them (implementation document, section 4.1). The bng_ingress, bng_regs and bng_dma figures were taken in that shared session before the change, so their BC figures leave those arcs out. The fakeram models have one corner only. |
 | Core area above the plan | `make synth`: a core is 679,774 cells against the plan's 200,000. The lanes take 351,498 (eight stage copies of 15,957 and eight crossbars with their f/g elements of about 27,000), bng_sc_leaf 128,344 and bng_list 89,008. |
 | Least-reliable search takes one position a cycle | Each lane's 32-entry minimum tree extracts one position a cycle, ahead of the rounds that use it, so no round waits. A full sorting network would be about four times larger. |
@@ -263,5 +263,5 @@ a weakness found by a test or by reasoning.
 | Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count and require both outcomes within the swept window. The cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was, and so the exact cycle of the rule, is not checked. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
-| Two cores completing in the same cycle | Not visible at the ports, so the rule that core 0's record is queued first is not tested, although the coverage run saw it happen. |
+| Two cores completing in the same cycle | The ports do not show which decode ended first, so the rule that core 0's record is queued first is checked in every simulation by an assertion in bng_dma (CoreZeroQueuedFirst) and not by a test at the ports. Its cover point BothDetectCore0First is reached in ring_both, where both cores wait with detections behind a full ring, but no test makes two detecting decodes end in the same cycle. |
 | Counter saturation | Not reachable in simulation (2^32 increments). Assertions in bng_regs check that a saturated counter stays saturated and never wraps. |
