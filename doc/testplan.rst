@@ -627,25 +627,27 @@ LeafAbandoned             leaf abandoned by a decode stop               test-cor
 The table below gives the figures of make coverage on SEED = 7 after the
 exclusions of section 5.2. They come from the data that make test wrote in
 both builds during one run of the CI script on a clean clone of the
-repository, and the report passed on that data. The exclusions remove 50 points in 14
-regions. bng_core.sv and bng_sc.sv hold only instances and continuous
+repository, and the report passed on that data. The exclusions remove 53
+points in 15 regions. bng_core.sv and bng_sc.sv hold only instances and continuous
 assignments, which Verilator does not count, so they have no points.
 
 ==========================  =====================  =====================
 File                        Lines                  Branches
 ==========================  =====================  =====================
-bng_chanbuf.sv              47 / 47 (100.0%)       26 / 26 (100.0%)
+bng_chanbuf.sv              41 / 41 (100.0%)       20 / 20 (100.0%)
+bng_chanbuf_llr.sv          3 / 3 (100.0%)         2 / 2 (100.0%)
+bng_chanbuf_setup.sv        5 / 5 (100.0%)         4 / 4 (100.0%)
 bng_crc.sv                  132 / 132 (100.0%)     42 / 42 (100.0%)
 bng_crc_paths.sv            106 / 106 (100.0%)     20 / 20 (100.0%)
 bng_crc_queue.sv            67 / 67 (100.0%)       12 / 12 (100.0%)
 bng_crc_table.sv            51 / 51 (100.0%)       12 / 12 (100.0%)
-bng_dma.sv                  98 / 98 (100.0%)       24 / 24 (100.0%)
+bng_dma.sv                  103 / 103 (100.0%)     26 / 26 (100.0%)
 bng_dma_format.sv           40 / 40 (100.0%)       12 / 12 (100.0%)
 bng_fifo.sv                 22 / 22 (100.0%)       16 / 16 (100.0%)
 bng_ingress.sv              73 / 73 (100.0%)       28 / 28 (100.0%)
 bng_list.sv                 89 / 89 (100.0%)       22 / 22 (100.0%)
 bng_list_sort.sv            52 / 52 (100.0%)       8 / 8 (100.0%)
-bng_psum.sv                 36 / 36 (100.0%)       12 / 12 (100.0%)
+bng_psum.sv                 29 / 29 (100.0%)       12 / 12 (100.0%)
 bng_ram_sp.sv               6 / 6 (100.0%)         4 / 4 (100.0%)
 bng_ratrec.sv               128 / 128 (100.0%)     44 / 44 (100.0%)
 bng_ratrec_code.sv          65 / 65 (100.0%)       24 / 24 (100.0%)
@@ -665,20 +667,18 @@ bng_sc_order.sv             39 / 39 (100.0%)       14 / 14 (100.0%)
 bng_sc_reduce.sv            38 / 38 (100.0%)       16 / 16 (100.0%)
 bng_sched.sv                229 / 229 (100.0%)     46 / 46 (100.0%)
 bng_sched_endq.sv           42 / 42 (100.0%)       14 / 14 (100.0%)
-bng_sched_enum.sv           194 / 194 (100.0%)     49 / 50 (98.0%)
-bng_sched_scan.sv           137 / 137 (100.0%)     33 / 34 (97.1%)
+bng_sched_enum.sv           194 / 194 (100.0%)     48 / 48 (100.0%)
+bng_sched_scan.sv           137 / 137 (100.0%)     32 / 32 (100.0%)
 bng_top.sv                  13 / 13 (100.0%)       2 / 2 (100.0%)
-Total                       2436 / 2436 (100.0%)   680 / 682 (99.7%)
+Total                       2436 / 2436 (100.0%)   680 / 680 (100.0%)
 ==========================  =====================  =====================
 
-The two branches left uncovered were the credit reset of an absent core in
-bng_sched_enum and bng_sched_scan, which served a one-core configuration that
-no test built. The block now has exactly two cores and both branches are gone,
-but make coverage has not been run since, so the table still counts them. All
-68 cover points are hit. The rarest are ShortFill, GoRefused, DecodeError,
-ResetMidBurst and CoverFirstBeatWins, hit once each, and DuplicateRnti,
-DetectionInSlot3, BothCoresFinishTogether, ResetMidFill and CoverGoAtStart,
-hit twice each.
+Every line and branch is covered. The branches that no test reached before,
+the credit reset of an absent core in bng_sched_enum and bng_sched_scan, left
+with the one-core configuration. All 70 cover points are hit. The rarest are
+DecodeError and CoverFirstBeatWins, hit once each, and DuplicateRnti,
+DetectionInSlot3, CoverGoAtStart, ShortenAtBoundary, DetectionNegativeMargin,
+BothCoresFinishTogether and CoverAbortAtStart, hit two or three times each.
 
 5.5 Cost of Coverage
 --------------------

@@ -190,11 +190,11 @@ The figures below were measured in this tree by the make target named.
 | false alarms of the RTL, A = 140 and A = 40, 4 RNTIs | `make far` | 0 in 200,000 each, limit 2, every decode bit exact (section 3.1) |
 | bng_chanbuf after its split into bng_chanbuf_llr and bng_chanbuf_setup, against commit 5fc9db8 | `make eqy-chanbuf` | 25 of 26 partitions proved by eqy, the partition of the node labels and the labeler proved outside eqy with Yosys's equiv passes (implementation document, section 1.2), so the accuracy figures above stand for the split core |
 | bng_rntirec laid out (scan build), no flops      | `make pnr VARIANT=scan UNIT=bng_rntirec` | WC setup +8.1 ps, BC hold +105.9 ps, 646 cells, 36.9% utilization, 0 DRC, 0 antenna, every arc set of both corners timed |
-| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 11 minutes |
-| proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 289 s |
+| mutants, 30 rows over every unit                 | `make mutants` (in `.ci/run`) | 27 killed, 1 proved equivalent by eqy (M03), 2 waived (M04, M08), none open, 12.7 minutes |
+| proofs of order, ownership, selection, combining and the leaf's rounds | `make formal` (in `.ci/run`) | 34 of 34 proved, 33 unbounded (k-induction at depth 2 to 4, or PDR) and one cover run at depth 24, four side by side in 522 s in the CI run below |
 | planted faults against the proofs                | `make formal-faults`    | 32 of 32 caught; combine_minus_128 timed out once under load and was caught alone with its raised limit, and own_hold_not_owned was run alone after it was added |
-| line and branch coverage of the RTL, both builds, SEED = 7 | `make coverage` (in `.ci/run`) | 100.0% of lines and 99.7% of branches in total, every unit at or above 90% of both, 68 of 68 cover points |
-| CI on a clean clone with an empty HOME           | `.ci/run`               | PASS in 23.7 minutes on 6 processors (`taskset -c 2-7`) and in 63.0 minutes on 2 processors (`taskset -c 0,1`), run side by side with a statistics run and two layouts on the other cores; 20.8 minutes on 8 processors for the tree before the last bng_psum change, whose run failed elab and coverage on that unit; targets 30 minutes here and 90 on 2 processors |
+| line and branch coverage of the RTL, both builds, SEED = 7 | `make coverage` (in `.ci/run`) | 100.0% of lines and 100.0% of branches in total, every unit at or above 90% of both, 70 of 70 cover points |
+| CI on a clean clone with an empty HOME           | `.ci/run`               | PASS in 30.0 minutes on 8 processors, while two layouts of four threads each ran beside it; targets 30 minutes here and 90 on 2 processors. The 2-processor time was not measured on this tree. The tree before the NumCores removal passed in 63.0 minutes on 2 processors (`taskset -c 0,1`), and the tests added since add under two CPU-minutes |
 
 ### 3.1 Accuracy and False Alarms
 
