@@ -321,6 +321,7 @@ static int cmd_decode(const options_t *opt) {
     printf("frame_errors       %d\n", counts.block_errors);
     printf("bler               %.6f\n", frames ? (double)counts.block_errors / frames : 0.0);
   }
+  printf("detections         %d\n", counts.detections);
   printf("false_detections   %d\n", counts.false_detections);
   printf("early_terminations %d\n", counts.early_ends);
   return 0;

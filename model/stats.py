@@ -211,7 +211,7 @@ def check_frames(model, reference, names, options, path):
     fixed = {name: int(value) for name, value in decodes[0].items() if value.lstrip("-").isdigit()}
     frames = fixed["frames"]
     errors = frames if "noise_only" in fixed else fixed["frame_errors"]
-    return [frames, errors, frames - errors + fixed["false_detections"], fixed["early_terminations"]]
+    return [frames, errors, fixed["detections"], fixed["early_terminations"]]
 
 
 # ----------------------------------------------------------------------------
