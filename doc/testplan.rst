@@ -1,5 +1,5 @@
 .. ============================================================================
-.. testplan.rst : tests of the block and the cases still to be written
+.. testplan.rst : tests, coverage, proofs and mutants of the block
 .. ============================================================================
 
 =========================
@@ -13,14 +13,16 @@ Expected values come from the C reference model over DPI, never from the
 design. The model and the tests are written from the specification. Every test
 is self-checking, runs on a fixed seed from a random initial state with
 assertions on, and applies back-pressure on every interface it drives. The
-core is tested alone because it is the hardest unit, rate recovery and the
-selection network have their own benches, and everything else is tested at the
-top level.
+core is tested alone because it is the hardest unit. Rate recovery with
+ingress, the selection network, bng_list, bng_crc and the scan scheduler have
+benches of their own, and everything else is tested at the top level.
 
 2. Tests in make test
 =====================
 
-The table below lists the test targets run by make test.
+The table below lists the test targets run by make test. With VARIANT=scan,
+make test runs test-top alone, because the other targets do not depend on the
+build.
 
 ======================  ===========================================================
 Target                  Content
@@ -38,23 +40,41 @@ test-dpi                the DPI library loads, decodes and counts in Verilator
 test-core               core bit exact against the fixed-point model, and the
                         testbench's frame counts against the model's, ten tests
                         listed in section 4
-test-list-sort          selection network against a reference selection, ties,
-                        flagged paths competing
-test-crc-lag            bng_crc alone under fast-leaf traffic against a reference
-                        of the CRC rules, checks lagging behind their leaves,
-                        resets in mid-decode, and all_flagged_o low after each
-                        reset and decode start until the reference flags every
-                        path
-test-crc-clamp          bng_crc final choice with metrics set to put the margin
-                        at and beyond +32,767 and -32,768, and random metrics and
-                        flags, against the rule of the algorithm document
-                        (section 11)
-test-ratrec             ingress and rate recovery against the model, ingress
-                        error cases, reset with the source sending
-test-ratrec-cycles      every job within E/8 + 16 cycles
-test-top                top-level tests on the two-core ue build, listed in
-                        section 3, and the random occasion test on ten more
-                        fixed seeds (1 to 6 and 8 to 11)
+test-crc-scan           scan-build core (tb_crc_scan) against the model's residue
+                        RNTI, margin and threshold on 150 noiseless, noisy and
+                        noise-only decodes, the smallest and largest A first
+test-crc-lag            bng_crc alone (tb_crc_lag) under fast-leaf traffic against
+                        a reference of the CRC rules, checks lagging behind their
+                        leaves, resets in mid-decode, and all_flagged_o low after
+                        each reset and decode start until the reference flags
+                        every path
+test-crc-clamp          bng_crc final choice (tb_crc_clamp) with metrics set to put
+                        the margin at and beyond +32,767 and -32,768, and random
+                        metrics and flags, against the rule of the algorithm
+                        document (section 11)
+test-list-sort          two benches. tb_list_sort checks the selection network
+                        against a reference selection, with ties and with flagged
+                        parents competing. tb_list checks the rounds of bng_list
+                        against a behavioural list model
+test-ratrec             ingress and rate recovery (tb_ratrec) against the model in
+                        four runs: ingress (drops, abandonment, overflow, stalls,
+                        DISCARD and TKEEP), corners (both sides of every mode
+                        boundary, odd E, every start alignment, E = 4N), random,
+                        and reset (in the middle of fills and loads, with the
+                        source still sending)
+test-ratrec-cycles      the cycles run of tb_ratrec, back-to-back identical codes,
+                        every job within E/8 + 16 cycles and a waiting job taken
+                        at its set-up hand-off
+test-sched-scan         scan scheduler (tb_sched_scan) against a reference
+                        enumeration in five parts: random (60 occasions), continue
+                        (a 135-CCE CORESET searched by reuse GOs until every
+                        position was searched once), cancel, stop (first position
+                        not issued, skipped and invalid positions) and hold (a
+                        buffer held after SCAN_LIMIT until a reuse GO, DISCARD or
+                        a GO without reuse)
+test-top                top-level tests on the two-core build, listed in sections
+                        2.1 and 3, and the random occasion test (scan_rnti in the
+                        scan build) on ten more fixed seeds (1 to 6 and 8 to 11)
 ======================  ===========================================================
 
 2.1 Register, Counter and Scan Tests
@@ -240,7 +260,9 @@ go_handoff          a reuse GO swept over the job hand-offs of the replayed
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
-fastest increment (one dropped beat a cycle) needs 2^32 cycles.
+fastest increment (one dropped beat a cycle) needs 2^32 cycles. The assertion
+Saturates in bng_regs states that a saturated counter stays saturated until
+it is cleared, but no simulation reaches its condition.
 
 Each sweep of counter_clear, irq_clear and ring_race checks one rule against
 the read timing of the interface document (section 2). A read returns the
@@ -373,6 +395,11 @@ Its occasions are the following:
   at the last leaf, which shows whether rate recovery at 8 LLRs per cycle
   keeps both cores fed.
 
+The testbench also runs parts of the latency test alone: latency_late runs
+the two occasions of codewords failing at the last leaf, and latency_al16 the
+AL 16 occasion (make test-top-latency_late and make test-top-latency_al16).
+They are not in make test, because latency runs them.
+
 4. Core Tests
 =============
 
@@ -429,12 +456,23 @@ not checked here.
 N = 32 never occurs, because K is at least 36, so the core tests cover N = 64
 to 512.
 
-make core-cycles prints, at N = 512 for A = 40, 100 and 140 and for
-noise-only decodes at A = 140 that the model ends before their last leaf, the
-cycles of one decode alone and start to
-start over eight back-to-back decodes, beside the model's step and round
-counts. It fails on a mismatch with the model and prints MISS when A = 140
-takes more than the 500-cycle budget.
+Three more runs of tb_core are make targets outside make test. Each compares
+every decode with the fixed-point model like the tests above.
+
+===============  =============================================================
+Target           Run
+===============  =============================================================
+core-cycles      at N = 512 for A = 40, 100 and 140, and for noise-only decodes
+                 at A = 140 that the model ends before their last leaf, the
+                 cycles of one decode alone and start to start over eight
+                 back-to-back decodes, beside the model's step and round
+                 counts. It fails on a mismatch with the model and prints MISS
+                 when A = 140 takes more than the 500-cycle budget
+core-sweep       SWEEP_FRAMES model jobs of one A, E and Es/N0, one seed each
+core-vectors     the frames of a vector file from the model's encode command,
+                 against the file's RNTI or VECTOR_TABLE. make bler and make
+                 far run this test on each piece of an RTL point
+===============  =============================================================
 
 5. Coverage
 ===========
@@ -673,9 +711,7 @@ bng_top.sv                  13 / 13 (100.0%)       2 / 2 (100.0%)
 Total                       2436 / 2436 (100.0%)   680 / 680 (100.0%)
 ==========================  =====================  =====================
 
-Every line and branch is covered. The branches that no test reached before,
-the credit reset of an absent core in bng_sched_enum and bng_sched_scan, left
-with the one-core configuration. All 70 cover points are hit. The rarest are
+Every line and branch is covered, and all 70 cover points are hit. The rarest are
 DecodeError and CoverFirstBeatWins, hit once each, and DuplicateRnti,
 DetectionInSlot3, CoverGoAtStart, ShortenAtBoundary, DetectionNegativeMargin,
 BothCoresFinishTogether and CoverAbortAtStart, hit two or three times each.
@@ -684,9 +720,10 @@ BothCoresFinishTogether and CoverAbortAtStart, hit two or three times each.
 --------------------
 
 The instrumented models run slower and compile more C++ than plain ones.
-The table below compares the CPU time of tb_core runs with and without
-coverage. Each pair was run side by side on this machine while other jobs
-loaded it (load about 25 on 8 processors), so only the ratio is meaningful.
+The table below compares the CPU time of the random and leaves runs of make
+test-core with and without coverage (COVERAGE=0). Each pair was run side by
+side on this machine while other jobs loaded it (load about 25 on 8
+processors), so only the ratio is meaningful.
 
 =========  ===========  ============  =====
 Test       Plain (s)    Covered (s)   Ratio
@@ -700,21 +737,12 @@ plain one. The slow-down of the top-level testbench was not measured.
 
 The mutant copies build with coverage as well, so each copy takes every C++
 file that its line leaves unchanged from the compiler cache entries of make
-test's own build. A mutant's wall time is mostly the Verilator run and the
-files it recompiles, because its test stops at the first failure. M12 (test-core)
-took 411 s to build and be killed as an instrumented copy, and 615 s as a
-plain copy whose cache held a plain tb_core, both run side by side under the
-same load. Plain copies would also need a second, plain build of every model
-in CI to draw on, and the plain tb_core alone took 32 minutes to build from
-an empty cache under that load. Instrumented copies are therefore kept.
-
-In the CI run of section 5.4 the machine also carried a statistics run, a
-layout run and the builds of other work, at a load of 35 to 55 on 8
-processors. The ue and scan top-level builds, started together, took 40 and
-47 minutes from an empty cache. Each top-level mutant copy then took 13 to
-26 minutes, nearly all of it in its rebuild, because most are killed by the
-first test (single) within seconds. The rebuilds of the top level, first
-for make test and then once per mutant, are what makes CI long.
+test's own build. M12 (make mutants MUTANT_IDS=M12) took 411 s to build and be
+killed as an instrumented copy, and 615 s as a plain copy whose cache held a
+plain tb_core, both run side by side under the same load. Plain copies would
+also need a second, plain build of every model in CI to draw on, and the plain
+tb_core alone took 32 minutes to build from an empty cache under that load, so
+the copies are instrumented.
 
 6. Formal Proofs
 ================
@@ -788,13 +816,18 @@ ownership/ue        bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,     
 ownership/scan      as above, scan build,  as above                                      smtbmc bitwuzla,       20 s
                     scan enumerator free                                                 unbounded
                                                                                          (k-induction, 3)
-sc_leaf/prove       bng_sc_leaf request    chained and unchained list requests           abc pdr, unbounded     32 s
-                    register               (fv_sc_leaf.sv)
-sc_leaf/cover       bng_sc_leaf            largest RATE1 and SPC leaves, chained         smtbmc yices, cover,   22 s
-                                           request taken, flip abandoned                 depth 24
+sc_leaf/prove       bng_sc_leaf request    ChainTakenWhenOffered, ChainOnlyInFlight,     abc pdr, unbounded     32 s
+                    register, with a       OneLoadPerCycle, ReqNotOverwritten,
+                    model of bng_list      NoLateRound, NoFlipStall, RanksInTime,
+                    (fv_sc_leaf.sv)        SelectAnswersLeaf, NoStepWhileSelecting
+sc_leaf/cover       bng_sc_leaf            Rate1LargestDone, SpcLargestDone,             smtbmc yices, cover,   22 s
+                                           FirstAsAddLeaves, ChainAccepted,              depth 24
+                                           FlipAbandoned
 ==================  =====================  ============================================  =====================  =======
 
-The list_sort rows give the longest task of each group (the lemma tasks took
+sc_leaf.sby also holds a bounded task of depth 48 (sc_leaf/bmc), which make
+formal does not run, because sc_leaf/prove holds without a bound. The list_sort
+rows give the longest task of each group (the lemma tasks took
 36 s to 68 s, the survivor tasks 12 s to 21 s). The whole run took 4 minutes
 58 seconds of wall time.
 
@@ -846,6 +879,15 @@ The properties state the following rules.
   place. A held buffer stays owned (HeldKeepsOwned) and its valid flag stays
   clear (HeldStaysEmpty), and a buffer that is not held is released by the
   rule above (ReleasedNextCycle). In the ue build the hold never begins.
+* bng_sc_leaf. A chained list request is always taken in the cycle it is
+  offered, and only while a round is in flight. The request register is
+  loaded by at most one source a cycle and is never overwritten while it
+  holds an unaccepted request. A flip leaf never misses the cycle of a round
+  (NoLateRound), never waits with nothing offered or in flight (NoFlipStall),
+  and has found the rank that each round needs (RanksInTime). Every broadcast
+  answers a request of the leaf, and the walk issues no step while a
+  single-bit, RATE1 or SPC leaf has a selection pending. Each of these is also a concurrent assertion of
+  bng_sc_leaf or bng_list.
 
 The sizes of bng_ratrec_combine and bng_list_sort come from bng_pkg and cannot
 be reduced, so both are proved at full size. bng_sched_endq is proved at depth
@@ -903,6 +945,11 @@ ownership       GO writes at least two cycles apart, never refused and
 sched_enum      a start only while nothing issues or with a flush, and an
                 occasion that issues with jobs left keeps issuing until it
                 is flushed
+sc_leaf         the walk controller starts and ends a decode only while the
+                leaf is idle, issues the chunks of a node back to back and
+                no step after a stop, and offers leaves of the sizes of the
+                leaf set. bng_list is modelled in the harness, with active
+                slots filled from slot 0
 ==============  ===========================================================
 
 In ownership/ue and ownership/scan the enumerator (bng_sched_enum or
@@ -997,9 +1044,10 @@ own_hold_not_owned, which leaves the flag intact and drops it from the owned
 flag, by HeldKeepsOwned.
 
 make formal-faults took 4 minutes 22 seconds of wall time with FORMAL_JOBS =
-4, and combine_minus_128 timed out in it. That fault was then rerun alone with
-the longer limit that run.sh now gives ratrec_combine and was caught in 67 s.
-own_hold_not_owned was added afterwards and run alone.
+4, and combine_minus_128 timed out in it. Run alone by make formal-faults with
+the limit of twice FORMAL_TIMEOUT that run.sh gives ratrec_combine, it was
+caught in 67 s. own_hold_not_owned is not part of that run and was caught when
+run alone by make formal-faults.
 
 6.5 Not Proved
 --------------
@@ -1010,22 +1058,82 @@ joins the scheduler with either enumerator itself. The offer contract of the
 scan enumerator is checked in simulation only. The whole-set forms of the
 selection properties are checked in simulation only (section 6.2).
 
-The same checkers, compiled as concurrent assertions through the bind file,
-passed in test-list-sort (tb_list_sort and tb_list) and test-sched-scan after
-the changes of this section, and a Verilator lint of bng_top in both builds
-with the bind file gave no warning. test-top, test-ratrec and test-core were
-not rerun with them. No concurrent form has yet been shown to fail on a
-planted fault in simulation.
+The same checkers, compiled as concurrent assertions through the bind file
+``dv/formal/bng_fv.f``, are part of every Verilator build of make test, and
+they passed in both builds in the CI run of section 5.4. No concurrent form
+has been shown to fail on a planted fault in simulation, so the faults of
+section 6.4 check the proofs only.
 
-7. Planned Cases
-================
+7. Mutants
+==========
 
-The cases below wait for parts that are not built yet. Each rule is already in
-the specification.
+make mutants applies each row of ``dv/mutants/mutants.tsv`` to a copy of the
+tree under the build folder and runs the row's test on the copy, which must
+fail. The rows were drawn by ``dv/mutants/draw.sh`` (make mutants-draw) from
+a fixed list of operators, half of them in control logic, and the file keeps
+the old and new text of each row and the reason for every survivor. A copy
+stops its test at the first error, and the result of the unmutated tree is
+taken from make test on the same seed. The table below gives each row's test
+and its outcome in the CI run of section 5.4.
 
-==========================================  ====================================
-Case                                        Waits for
-==========================================  ====================================
-counter saturation at 2^32 - 1              a property in bng_regs, because no
-                                            test reaches it from the ports
-==========================================  ====================================
+=====  ============  ========  ===================  ================================
+Row    Unit          Kind      Test                 Outcome
+=====  ============  ========  ===================  ================================
+M02    bng_sc        control   test-core            caught
+M03    bng_sc        data      test-core            proved equivalent by eqy
+M04    bng_sc        data      test-core            waived
+M06    bng_list      control   test-core            caught
+M08    bng_list      data      test-core            waived
+M12    bng_crc       data      test-core            caught
+M14    bng_core      control   test-core            caught
+M15    bng_ingress   control   test-top             caught
+M16    bng_ingress   control   test-top             caught
+M17    bng_ingress   data      test-top             caught
+M18    bng_ratrec    control   test-top             caught
+M19    bng_ratrec    data      test-ratrec-cycles   caught by a test written for it
+M20    bng_ratrec    data      test-top             caught
+M21    bng_sched     control   test-top             caught
+M22    bng_sched     control   test-top             caught
+M23    bng_sched     data      test-top             caught
+M24    bng_sched     data      test-top             caught
+M26    bng_regs      data      test-top             caught
+M27    bng_dma       control   test-top             caught
+M28    bng_dma       data      test-top             caught
+M29    bng_list      control   test-core            caught
+M30    bng_list      data      test-core            caught
+M31    bng_crc       control   test-crc-lag         caught by a test written for it
+M32    bng_crc       control   test-core            caught
+M33    bng_crc       data      test-core            caught
+M34    bng_rntirec   control   test-crc-scan        caught
+M35    bng_rntirec   data      test-crc-scan        caught
+M36    bng_sc        control   test-core            caught
+M38    bng_regs      control   test-top             caught
+M39    bng_sc        data      test-core            caught
+=====  ============  ========  ===================  ================================
+
+M03 is proved equivalent by eqy on bng_sc_lane_fg. M04 changes only entries
+past the node size, which no reader uses, and M08 changes a function only at
+a stage where both sides return 1. Their reasons are given in full in
+``dv/mutants/mutants.tsv``. M19 and M31 survived their first tests and are
+caught by the tests written for them (test-ratrec-cycles, a waiting job taken
+at its set-up hand-off, and test-crc-lag, AllFlaggedLow).
+
+8. Continuous Integration
+=========================
+
+CI runs ``.ci/run`` on a clean clone with an empty HOME. It installs py3gpp
+with pip and any missing Debian package of the flow (make, diffutils, ccache,
+util-linux), fails when an EDA tool is missing, and builds the model. make
+lint, make elab and make formal then run beside the Verilator builds of the
+unit and core benches and of both top-level testbenches. Every model is built
+once, with coverage and through ccache, and every parallel step is sized from
+nproc. make test VARIANT=ue and make mutants start when the ue models are
+built, make test VARIANT=scan when the scan model is built, and make coverage
+merges the data that both make test runs wrote. A check that fails is
+reported and the others run to the end, and CI fails if any check failed.
+
+The CI run of section 5.4 passed in 30.0 minutes on 8 processors, while two
+layouts of four threads each ran beside it. make formal took 522 s with four
+proofs side by side, and make mutants 12.7 minutes. The time on 2 processors
+was not measured. Most of the time goes to the two top-level builds and to
+the rebuild of the top level in each top-level mutant copy.
