@@ -13,7 +13,9 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. Each finding below was shown by a
 failing case and changed the design. The last column names the test or run
-that covers the finding and says whether it runs today.
+that covers the finding. Tests are named by their make target and, for a
+test of test-top, test-core, test-ratrec or test-sched-scan, by the test's
+own name (Bingen-SCL Test Plan, sections 2 to 4).
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -32,7 +34,8 @@ that covers the finding and says whether it runs today.
      - A failed check flags the path. Flags are sticky and inherited, flagged
        paths compete as in plain SCL, early termination when all are flagged,
        final choice among unflagged paths.
-     - test-far-model (200,000 in make far), test-list-sort flagged-path check, make far RTL column
+     - test-far-model, make far (200,000 decodes per case, model and RTL
+       columns), test-list-sort (flagged parents competing in tb_list_sort)
    * - DR2
      - A GO written before the first beat of its fill found the buffer still
        valid from an earlier fill and searched stale soft bits.
@@ -49,7 +52,7 @@ that covers the finding and says whether it runs today.
      - Ownership is a level condition of the scheduler issuing from the buffer
        and rate recovery reading it.
      - test-top abandon_idle, all_invalid, abort_first, rego_fill, and
-       new_both_busy with both cores decoding
+       new_both_busy with both cores decoding, make formal ownership/ue
    * - DR4
      - A fast leaf passed codeword bits x to the CRC instead of u = x G, so a
        correct path failed its CRC.
@@ -92,8 +95,8 @@ that covers the finding and says whether it runs today.
      - medium
      - End records in GO order. A cancelled GO's record waits for the previous
        occasion's end record.
-     - test-top go_go_go and new_both_busy, end-record order assertion in
-       bng_sched
+     - test-top go_go_go and new_both_busy, assertion EndOrder in
+       bng_sched_endq, make formal sched_endq/d4 and sched_endq/d8
    * - DR10
      - The accuracy and false-alarm counts cannot run on the RTL within the CI
        time.
@@ -155,7 +158,9 @@ and the test that covers it.
      - high
      - Ownership counts rate recovery's reads of the buffer whichever occasion
        they belong to.
-     - test-top reuse_rr_fill, ownership assertions in bng_sched and bng_ingress
+     - test-top reuse_rr_fill, assertions AcceptKeepsOwned in bng_sched and
+       StoreWriteNotOwned in bng_ingress, make formal ownership/ue
+       (ReadKeepsOwned)
    * - R4
      - Cancelled GOs need unbounded end-record storage while the ring is full,
        and stalling the GO write would deadlock firmware.
@@ -241,7 +246,7 @@ the rate-recovery hand-off were recomputed and found sound.
      - low
      - An accepted GO or CTRL write shows in STATUS, OCCASION and GO_FULL
        from the next cycle.
-     - test-top go_full, assertions GoApart and GoFullCurrent in bng_regs
+     - test-top go_full, assertions GoApart and GoFullCurrent in bng_sched
    * - R13
      - A chained list request that was not taken could be replaced by an
        unchained one, changing a valid payload without ready.
@@ -250,7 +255,7 @@ the rate-recovery hand-off were recomputed and found sound.
        is formed in the cycle after its predecessor is accepted, so it is
        valid in the broadcast cycle, where bng_list always takes it, and the
        minimum tree is always ahead of the rank it needs.
-     - make formal (sc_leaf), assertions NoLateRound, NoFlipStall and
+     - make formal sc_leaf/prove, assertions NoLateRound, NoFlipStall and
        ChainTakenWhenOffered in bng_sc_leaf, test-core, test-top
    * - R14
      - The unit document still described the K map and a flag answer one
@@ -258,7 +263,7 @@ the rate-recovery hand-off were recomputed and found sound.
      - low
      - The documents describe the lagging check and the constant pattern
        walk.
-     - document only
+     - none, the finding was in the documents
    * - R15
      - The bound on rounds after the leaf that flagged every path, whether a
        RATE0 leaf broadcasts, and how early_i relates to the CRC's own finding
@@ -318,7 +323,7 @@ through the RTL. Apart from the cases below they were found sound.
      - low
      - The README was brought up to date. The coverage figures are marked
        as measured before the leaf and lane changes.
-     - document only
+     - none, the finding was in the documents
 
 5. Findings of the Verification Closure
 ========================================
@@ -378,11 +383,11 @@ passed on it unchanged.
      - None in the design. The clamp is driven directly at unit level.
      - test-crc-clamp
    * - R25
-     - Laid out alone, bng_dma misses 2,604 ps at the slow corner by
-       319.5 ps on the path from ring_rd_i through the unread count to
-       watermark_o, which passes through the unit inside the 20 percent of
-       the period its port budgets leave. The whole-block synthesis meets
-       timing on the same path.
+     - Laid out alone, bng_dma missed 2,604 ps at the slow corner by
+       322.2 ps after detailed routing on the path from ring_rd_i through
+       the unread count to watermark_o, which passes through the unit inside
+       the 20 percent of the period its port budgets leave. The whole-block
+       synthesis meets timing on the same path.
      - medium
      - The watermark level is registered in bng_dma, so IRQ_STATUS.WATERMARK
        and the interrupt follow one cycle later. make synth TOP=bng_dma gives
@@ -411,7 +416,8 @@ by the tests and proofs in the table below.
        AXI_IDLE, a reset and traffic after it
      - test-top halt_pressure, both builds
    * - a scan occasion that never ends
-     - the occasion watchdog of the scan firmware model, in every scan test
+     - the occasion watchdog of the scan firmware model, in every test of
+       make test VARIANT=scan
    * - survivors are the L smallest of 2L under the tie rule
      - make formal list_sort, 16 rank lemmas and 8 survivor tasks, unbounded
    * - the ue enumerator keeps the offer contract the ownership proof assumes
