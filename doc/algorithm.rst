@@ -336,4 +336,5 @@ margin is reported as a double.
 
 The model counts, per decode, the node steps with their cycles (section 7), the
 selection rounds, and the leaves of each kind. These counts give the latency
-budget of the core. The RTL's measured cycles are reported beside them.
+budget of the core. Bingen-SCL Decode Cost at N=512 gives them for every K,
+and Bingen-SCL Decoder Core (section 6) gives the RTL's cycles beside them.

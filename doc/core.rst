@@ -14,7 +14,7 @@ channel buffers, so rate recovery loads one while the other is decoded.
 bng_sc walks the decoding tree and runs the f and g steps of all eight paths.
 bng_list keeps the path metrics and partial sums and runs the selection
 network bng_list_sort. bng_crc keeps the per-path CRC state and makes the final
-choice. The signals between them are specified in the unit interface document,
+choice. The signals between them are specified in Bingen-SCL Unit Interfaces,
 section 10.
 
 2. Channel Buffers
@@ -41,7 +41,7 @@ climbs back to the root. On a descent from node g it reads the labels of both
 children through the register that holds g, and keeps the right child's label
 in a small table indexed by node size. A climb takes the label of the sibling
 it reaches from that table, so the climb arithmetic stays off the wide label
-multiplexer and no search is needed. The leaf set (algorithm document, section
+multiplexer and no search is needed. The leaf set (Bingen-SCL Algorithm, section
 6.2) is one function of the label and the node size. Steps issue back to back,
 one chunk a cycle.
 
@@ -209,7 +209,7 @@ written into a queue of six entries of up to six bits per slot, and the leaf
 being visited keeps its remaining bits, up to 32 per slot, in a register of its
 own.
 
-The unit interface document (section 10.2) requires a leaf with b information
+Bingen-SCL Unit Interfaces (section 10.2) requires a leaf with b information
 bits to come at least 2 max(1, min(7, b)) cycles after the previous leaf. The
 visit bound above never exceeds that spacing, so the work left never exceeds
 13 visits. A leaf of seven or more bits comes at least 14 cycles after the
@@ -229,7 +229,7 @@ and the bits are written into the rows. In the next cycle the visit's CRC bits
 are checked against the updated syndromes and the masks and flags are updated.
 A check made after its own visit sees the same syndrome bit as one made at the
 end of the leaf, because the interleaver places every CRC bit after the
-payload bits it depends on (the algorithm document, section 10.3). When the
+payload bits it depends on (Bingen-SCL Algorithm, section 10.3). When the
 last visit of a leaf has been checked, flag_valid is given, with all_flagged
 set when every slot active at that leaf is flagged. The finding is kept for the
 rest of the decode and gives the result's early flag.
@@ -262,7 +262,7 @@ slot is always 0.
 
 The table below gives the cycles of a decode at N = 512 from make
 core-cycles, beside the model's step cycles and selection rounds for the same
-code (algorithm document, section 14). Busy cycles run from the decode start
+code (Bingen-SCL Algorithm, section 14). Busy cycles run from the decode start
 to the end of the walk's handshake with bng_crc, and start to start is the mean
 interval of back-to-back decodes.
 

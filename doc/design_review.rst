@@ -467,9 +467,9 @@ Each was fixed in the RTL, the tests or the flow, and none by an exception.
      - The RTL column now decodes against the model's table (the
        transmitted RNTI alone for make bler, the four false-alarm RNTIs for
        make far), and the run fails unless each point's frame, block-error,
-       detection and early-end totals equal the fixed-point model's. The
-       model document (section 6.3) defines each count, and the model and
-       the testbench count through one function each.
+       detection and early-end totals equal the fixed-point model's.
+       Bingen-SCL Reference Model (section 6.3) defines each count, and the
+       model and the testbench count through one function each.
      - make bler, make far, test-core count (dv/tests/cases)
    * - R28
      - Five concurrent-request rows of the interface document had no test:

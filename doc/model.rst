@@ -38,9 +38,12 @@ and a message on a bad option, an invalid job or a damaged vector file.
 Command      Function
 ===========  =================================================================
 encode       writes a vector file of random payloads over QPSK and AWGN
-decode       decodes a vector file and prints BLER and false detections
-bler         encodes and decodes in memory and prints errors per SNR point
-far          decodes noise-only frames against four RNTIs
+decode       decodes a vector file and prints the frames, block errors,
+             BLER, detections, false detections and early terminations
+bler         encodes and decodes in memory and prints the block errors and
+             false detections of both decoders per SNR point
+far          decodes noise-only frames against four RNTIs and prints the
+             detections and early terminations of both decoders
 chain        prints the encoding chain of the cases read from standard input
 latency      prints the decode cost table of ``doc/latency.rst``
 ===========  =================================================================
@@ -106,26 +109,28 @@ scales. At the accuracy cases the 1% BLER point lies between Es/N0 = -11 dB
 and -0.7 dB, so one scale has to serve a mean LLR between about 0.16 and 1.7.
 A small scale leaves too few of the 31 store levels for the low-SNR cases,
 while a large one saturates the 6-bit store and the 8-bit internal LLRs at the
-high-SNR cases. The table below gives the frame errors of 3,000 frames (seed 5)
-per case, fixed point against double precision, from an earlier build whose
-noise was drawn by Box-Muller.
+high-SNR cases. The table below gives the frame errors of make scale-table,
+3,000 frames (seed 5) per case, fixed point against double precision.
 
 =====  ===================  ===================  ===================
 Scale  A=40 E=2048 -12 dB   A=140 E=512 -1.5 dB  A=100 E=1024 -6 dB
 =====  ===================  ===================  ===================
-2      521 / 281            500 / 462            546 / 459
-3      392 / 281            479 / 462            482 / 459
-4      341 / 281            473 / 462            479 / 459
-5      319 / 281            466 / 462            476 / 459
-6      311 / 281            473 / 462            468 / 459
-7      296 / 281            478 / 462            472 / 459
-8      313 / 281            488 / 462            482 / 459
-12     412 / 281            1175 / 462           719 / 459
-16     616 / 281            1914 / 462           1114 / 459
+2      535 / 292            488 / 460            547 / 466
+3      392 / 292            468 / 460            493 / 466
+4      362 / 292            456 / 460            470 / 466
+5      340 / 292            456 / 460            467 / 466
+6      336 / 292            457 / 460            464 / 466
+7      309 / 292            468 / 460            476 / 466
+8      297 / 292            468 / 460            475 / 466
+12     289 / 292            568 / 460            475 / 466
+16     312 / 292            786 / 460            537 / 466
 =====  ===================  ===================  ===================
 
-Scales 5 to 7 cannot be told apart at this frame count. Scale 6 sits in the
-middle of that range.
+Scales below 5 lose at every case, and scales of 12 and above lose at
+A = 140, E = 512. From 5 to 8 the counts at A = 140 and A = 100 stay within
+12 errors of each other, while at A = 40, E = 2,048 they fall from 340 to
+297. Scale 6 is used, and its largest gap at 1% BLER is 0.054 dB
+(section 7.1).
 
 4. Vector File Format
 =====================
@@ -171,34 +176,69 @@ unquantized LLRs.
 5. DPI Functions
 ================
 
-The contract functions are declared in ``model/bng_dpi.h``. An index out of
-range aborts the simulation with a message. A decode without detection reads
--1 as chosen slot and RNTI slot, and a payload bit of such a decode aborts. In
-the scan build a decode counts as detected when an unflagged path is left, the
-RNTI read is the one recovered from the residue, the RNTI slot is -1, and the
-SCAN_THRESHOLD comparison is left to the caller. The functions below are added
-to the contract.
+The DPI functions are declared in ``model/bng_dpi.h``. A job, a decode and a
+set of counts are handles (chandle) that the testbench frees. An index out of
+range aborts the simulation with a message. The functions are listed below.
 
-===============================================  ================================
-Function                                         Returns
-===============================================  ================================
-``int bng_dpi_job_a(chandle)``                   A of the job
-``int bng_dpi_job_e(chandle)``                   E of the job
-``int bng_dpi_dec_final_active(chandle)``        active slots at the end
-``int bng_dpi_dec_decided(chandle)``             information bits decided, K
-                                                 unless the decode ended early
-``int bng_dpi_dec_leaves_kind(chandle, int)``    leaves of one kind: 0 RATE0,
-                                                 1 single bit, 2 REP, 3 RATE1,
-                                                 4 SPC
-``int bng_dpi_dec_leaf_size_max(chandle, int)``  size of the largest leaf of one
-                                                 kind, 0 when there is none
-``int bng_dpi_dec_walk_rounds(chandle)``         rounds of the walk carried on
-                                                 past an early end to its last
-                                                 leaf, the rounds otherwise
-``int bng_dpi_dec_crc_bits_ux(chandle)``         CRC bits whose u and x differ
-                                                 on slot 0 at the end of their
-                                                 leaf
-===============================================  ================================
+==============================================  ========================================
+Function                                        Returns or does
+==============================================  ========================================
+``bng_dpi_job_new``                             frame 0 of the vector stream of a seed,
+                                                from A, E, RNTI, seed, Es/N0 and the
+                                                flags of section 3.1, or null when A, E
+                                                or K gives no valid job
+``bng_dpi_job_empty``                           a job of A and E whose stored LLRs the
+                                                testbench sets
+``bng_dpi_job_set_store_llr``                   sets stored LLR i of such a job
+``bng_dpi_job_recover``                         runs rate recovery on the stored LLRs of
+                                                such a job
+``bng_dpi_job_a``, ``_e``, ``_k``               A, E and K
+``bng_dpi_job_n_log2``, ``_mode``               log2 N and rate-matching mode
+``bng_dpi_job_stream_llr``, ``_store_llr``      stream LLR and stored LLR i
+``bng_dpi_job_chan_llr``, ``_frozen``           channel LLR and frozen bit of position i
+``bng_dpi_job_payload_bit``, ``_free``          payload bit a_i, and frees the job
+``bng_dpi_decode``                              fixed-point decode of a job against the
+                                                RNTIs whose bit of a 4-bit mask is set,
+                                                in the scan build when its last argument
+                                                is 1
+``bng_dpi_dec_detected``, ``_early``            verdict and early flag
+``bng_dpi_dec_rnti_slot``, ``_rnti``            RNTI slot and RNTI
+``bng_dpi_dec_margin``, ``_chosen_slot``        margin and chosen slot
+``bng_dpi_dec_payload_bit``                     payload bit a_i of a detection
+``bng_dpi_dec_rounds``, ``_walk_rounds``        selection rounds, and the rounds of the
+                                                walk carried on past an early end to its
+                                                last leaf
+``bng_dpi_dec_round_metric``, ``_parent``       metric and parent of a slot after round
+                                                r, after renormalization
+``bng_dpi_dec_round_choice``, ``_active``       choice of a slot in round r, and the
+                                                active slots after it
+``bng_dpi_dec_final_active``, ``_decided``      active slots at the end, and information
+                                                bits decided, K unless the decode ended
+                                                early
+``bng_dpi_dec_final_metric``, ``_flag``         final metric and flag of a slot
+``bng_dpi_dec_final_mask``, ``_ubit``           final RNTI mask of a slot, and its
+                                                decided bit j
+``bng_dpi_dec_node_steps``, ``_step_cycles``    node steps and their cycles (Bingen-SCL
+                                                Algorithm, section 14)
+``bng_dpi_dec_leaves``, ``_leaves_kind``        leaves, and leaves of one kind (0 RATE0,
+                                                1 single bit, 2 REP, 3 RATE1, 4 SPC)
+``bng_dpi_dec_leaf_size_max``                   size of the largest leaf of one kind, 0
+                                                when there is none
+``bng_dpi_dec_crc_bits_ux``                     CRC bits whose u and x differ on slot 0
+                                                at the end of their leaf
+``bng_dpi_dec_free``                            frees the decode
+``bng_dpi_counts_new``, ``_free``               empty counts, and frees them
+``bng_dpi_counts_add``                          adds one decode outcome (section 6.3)
+``bng_dpi_counts_frames``, ``_block_errors``    frames and block errors (section 6.3)
+``bng_dpi_counts_detections``, ``_early_ends``  detections and early ends
+``bng_dpi_counts_false_detections``             false detections
+==============================================  ========================================
+
+A decode without detection reads -1 as chosen slot and RNTI slot, and a
+payload bit of such a decode aborts. In the scan build a decode counts as
+detected when an unflagged path is left, the RNTI read is the one recovered
+from the residue, the RNTI slot is -1, and the SCAN_THRESHOLD comparison is
+left to the caller.
 
 The round functions accept every round below the walk rounds, so a testbench
 can follow the rounds that a lagging CRC check lets the walk make after an
@@ -206,14 +246,9 @@ early end. Those rounds come from a second decode that ignores the early end,
 and they continue the first decode's trace exactly, because flags never change
 a selection.
 
-The frame-count functions give a testbench the model's own counting of
-section 6.3. ``bng_dpi_counts_new`` returns empty counts and
-``bng_dpi_counts_free`` frees them. ``bng_dpi_counts_add`` adds one decode
-outcome, given as A, noise-only flag, sent RNTI, sent payload, detected flag,
-early flag, seen RNTI and seen payload. Each payload is a ``bit [139:0]`` with
-a_i in bit i, and bits at and above A are ignored. ``bng_dpi_counts_frames``,
-``_block_errors``, ``_false_detections``, ``_detections`` and ``_early_ends``
-return the counts.
+bng_dpi_counts_add takes A, the noise-only flag, the sent RNTI and payload,
+the detected and early flags, and the seen RNTI and payload. Each payload is
+a ``bit [139:0]`` with a_i in bit i, and bits at and above A are ignored.
 
 6. Checks
 =========
@@ -248,10 +283,30 @@ and at repetition up to E = 2,048. The check compares N, mode, the
 CRC-attached block, the frozen set, the codeword and the rate-matched bits.
 
 The full runs are outside ``make test``. ``make bler`` runs the nine accuracy
-cases at 20,000 frames per point and fails when the fixed-point model is more
-than 0.25 dB from the double-precision model at 1% BLER, or when the points do
-not bracket 1%. ``make far`` runs 200,000 noise-only decodes per case and fails
-above 2 detections. ``make latency-table`` rewrites ``doc/latency.rst``.
+cases at 20,000 frames per point on both models and on the RTL. It fails when
+the fixed-point model or the RTL is more than 0.25 dB from the
+double-precision model at 1% BLER, or when the points of a case do not bracket
+1%. ``make far`` runs 200,000 noise-only decodes per case against the RNTIs
+0x4601, 0x1234, 0xC001 and 0xFFF0 and fails above 2 detections in any column.
+RTL_FRAMES and RTL_FAR_FRAMES set the frames of the RTL column (0 leaves it
+out), and a gap from fewer than 20,000 RTL frames per point is printed but not
+judged.
+
+The RTL column runs the vectors test of the core testbench (tb_core, built
+without coverage under ``$(BUILD)/stats``), because the top-level testbench
+is too slow for 900,000 decodes. The frames of each point are written by the
+encode command, split over STATS_JOBS processes and decoded by the core
+against the model's RNTI table, the transmitted RNTI alone for ``make bler``
+and the four RNTIs above for ``make far``. Every decode is compared bit for
+bit with the fixed-point model, and the run fails unless each point's frame,
+block-error, detection and early-end totals equal the fixed-point model's.
+Each point is saved under ``$(BUILD)/model/vectors`` when it ends, so a run
+that is stopped continues from the saved points of the same sources. Ingress
+saturation and rate recovery, which the core testbench leaves out, are checked
+against the model by test-ratrec and by every top-level occasion test.
+
+``make latency-table`` rewrites ``doc/latency.rst`` and ``make scale-table``
+prints the scale trials of section 3.2.
 
 6.2 Reference Split
 -------------------
@@ -309,7 +364,7 @@ The model counts every frame of the decode, bler and far commands in
 ``make bler`` and ``make far`` in ``core_case::count``. Both runs fail unless
 the RTL column gives the fixed-point model's frames, block errors, detections
 and early ends on the same frames. The count test of test-core passes one
-outcome of each row through both functions (test plan, section 4).
+outcome of each row through both functions (Bingen-SCL Test Plan, section 4).
 
 7. Results
 ==========
@@ -321,43 +376,58 @@ plain SC leaves.
 7.1 BLER
 --------
 
-The table gives the Es/N0 at 1% BLER of ``make bler RTL_FRAMES=0`` (20,000
-frames at each of five points, seed 3, without the RTL column), by log-linear
-interpolation.
+The table gives the Es/N0 at 1% BLER of ``make bler VARIANT=ue`` (20,000
+frames at each of five points, seed 3, on the RTL and both models), by
+log-linear interpolation between the two points that bracket 1%. Every case
+is bracketed by its five points in all three columns. Es/N0 values and gaps
+are in dB, and the gap is that of the RTL to the double-precision model.
 
-=====  =====  ========  =========  ======  ======
-A      E      Fixed     Double     Gap     Target
-=====  =====  ========  =========  ======  ======
-40     512    -5.084    -5.112     0.028   0.25
-40     1024   -8.064    -8.089     0.025   0.25
-40     2048   -11.093   -11.133    0.039   0.25
-100    512    -2.107    -2.110     0.003   0.25
-100    1024   -5.090    -5.091     0.001   0.25
-100    2048   -8.068    -8.121     0.054   0.25
-140    512    -0.677    -0.673     -0.004  0.25
-140    1024   -3.695    -3.707     0.011   0.25
-140    2048   -6.711    -6.725     0.014   0.25
-=====  =====  ========  =========  ======  ======
+=====  =====  ========  ========  =========  ======  ======
+A      E      RTL       Fixed     Double     Gap     Target
+=====  =====  ========  ========  =========  ======  ======
+40     512    -5.084    -5.084    -5.112     0.028   0.25
+40     1024   -8.064    -8.064    -8.089     0.025   0.25
+40     2048   -11.093   -11.093   -11.133    0.039   0.25
+100    512    -2.107    -2.107    -2.110     0.003   0.25
+100    1024   -5.090    -5.090    -5.091     0.001   0.25
+100    2048   -8.068    -8.068    -8.121     0.054   0.25
+140    512    -0.677    -0.677    -0.673     -0.004  0.25
+140    1024   -3.695    -3.695    -3.707     0.011   0.25
+140    2048   -6.711    -6.711    -6.725     0.014   0.25
+=====  =====  ========  ========  =========  ======  ======
 
-Es/N0 values and gaps are in dB. The run used two worker processes
-(``STATS_JOBS=2``) and took 12.4 minutes of wall time on a shared machine.
+Every RTL decode was bit exact, and every RTL count equal to the fixed-point
+model's. The run was made at commit 5fc9db8. The decoder core has since
+changed only by the split of bng_chanbuf into bng_chanbuf_llr and
+bng_chanbuf_setup, which ``make eqy-chanbuf`` proves equal to the unit it
+replaced, with one partition proved outside eqy (Bingen-SCL Implementation,
+section 1.2). The model columns are the same in a run of
+``make bler RTL_FRAMES=0``, which took 12.4 minutes with two worker processes
+(``STATS_JOBS=2``).
 
 7.2 False Alarms
 ----------------
 
-The table gives the detections of ``make far RTL_FAR_FRAMES=0`` (200,000
-noise-only decodes per case at Es/N0 = -4 dB against the RNTIs 0x4601, 0x1234,
-0xC001 and 0xFFF0, without the RTL column).
+The table gives the detections of ``make far VARIANT=ue`` (200,000
+noise-only decodes per case at Es/N0 = -4 dB against the RNTIs 0x4601,
+0x1234, 0xC001 and 0xFFF0), made with the run of section 7.1.
 
-=====  =====  =======  ===============  ================  =====
-A      E      Decodes  Fixed detection  Double detection  Limit
-=====  =====  =======  ===============  ================  =====
-140    1024   200,000  0                0                 2
-40     1024   200,000  0                0                 2
-=====  =====  =======  ===============  ================  =====
+=====  =====  =======  =============  ===============  ================  =====
+A      E      Decodes  RTL detection  Fixed detection  Double detection  Limit
+=====  =====  =======  =============  ===============  ================  =====
+140    1024   200,000  0              0                0                 2
+40     1024   200,000  0              0                0                 2
+=====  =====  =======  =============  ===============  ================  =====
 
-Every one of these decodes ended early. The run used two worker processes and
-took 2.9 minutes of wall time.
+Every one of these decodes ended early in the models. The model columns are
+the same in a run of ``make far RTL_FAR_FRAMES=0``, which took 2.9 minutes
+with two worker processes.
+
+The two runs took 2 hours 30 minutes of wall time with ``STATS_JOBS=8``:
+``make bler`` 118 s for the models and 6,655 s for the 900,000 RTL frames, and
+``make far`` 46 s for the models and 2,110 s for the 400,000 RTL decodes. The
+machine was shared with synthesis runs, Verilator builds and proofs at a load
+of 20 to 40.
 
 7.3 Floating-Point Peer
 -----------------------

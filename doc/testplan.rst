@@ -265,7 +265,7 @@ Saturates in bng_regs states that a saturated counter stays saturated until
 it is cleared, but no simulation reaches its condition.
 
 Each sweep of counter_clear, irq_clear and ring_race checks one rule against
-the read timing of the interface document (section 2). A read returns the
+the read timing of Bingen-SCL Interface (section 2). A read returns the
 value at the end of its setup phase and a write keeps an update of its own
 cycle, so exactly one event offset, the update in the setup cycle, is seen by
 neither the read nor the write. Every earlier event is seen by the read only
@@ -437,7 +437,7 @@ reset      resets while loading, decoding and offering a result, and a load
            in the first cycle after reset
 count      no decode. Each line of ``dv/tests/cases/frame_counts.txt`` is one
            decode outcome, and the lines cover every row of the frame-count
-           table of the model document (section 6.3). Each is counted by
+           table of Bingen-SCL Reference Model (section 6.3). Each is counted by
            core_case::count and by the model's bng_count_frame over DPI, must
            add the block error, false detection and detection written on the
            line in both, and leaves the two sets of counts equal. Seen payload

@@ -33,6 +33,28 @@ bng_core (x2)     two channel buffers with their frozen masks, node labels and
 bng_dma           result FIFO, record formatter, AXI write master, ring pointers
 ================  ==============================================================
 
+The units are built from the sub-units below. bng_pkg holds the shared types
+and sizes, bng_tables_pkg the reliability sequence and interleaver patterns,
+and bng_crc_pkg with the generated bng_crc_tables_pkg the CRC tables.
+
+================  ==============================================================
+Unit              Sub-units
+================  ==============================================================
+bng_top           bng_reset_sync
+bng_ingress       bng_ram_sp (one per CCE store buffer)
+bng_sched         bng_sched_endq, and bng_sched_enum (ue) or bng_sched_scan
+                  (scan)
+bng_ratrec        bng_ratrec_code, bng_ratrec_combine, bng_ratrec_deint,
+                  bng_ratrec_frozen
+bng_core          bng_chanbuf (bng_chanbuf_llr, bng_chanbuf_setup with
+                  bng_sc_label), bng_sc (bng_sc_ctrl, bng_sc_lanes with
+                  bng_sc_lane_copy and bng_sc_lane_fg, bng_sc_leaf with
+                  bng_sc_reduce and bng_sc_order), bng_list (bng_list_sort,
+                  bng_psum), bng_crc (bng_crc_queue, bng_crc_table,
+                  bng_crc_paths), and bng_rntirec in the scan build
+bng_dma           bng_dma_format, bng_fifo
+================  ==============================================================
+
 2. Register File to Scheduler
 =============================
 
@@ -274,8 +296,9 @@ count_o                dma>regs    count_inc_t, decode, early, detection
 ===================
 
 The core wrapper bng_core instantiates the channel double buffer
-(bng_chanbuf), bng_sc, bng_list and bng_crc. bng_chanbuf holds per buffer the
-512 channel LLRs, the frozen mask, the 1,023 node labels (built by
+(bng_chanbuf), bng_sc, bng_list and bng_crc, and in the scan build
+bng_rntirec between bng_crc and the core's result port. bng_chanbuf holds per
+buffer the 512 channel LLRs, the frozen mask, the 1,023 node labels (built by
 bng_sc_label after load_done) and the core_job_t. Section 10.4 gives its
 sub-units.
 
@@ -378,7 +401,8 @@ flag_valid_o is given once for every leaf_valid_i, in leaf order, from one to
 CRC_LAG_MAX (13) cycles after it, so the walk makes at most CRC_LAG_ROUNDS (8)
 selection rounds after the leaf whose checks flag every active path. They are
 the rounds of the walk carried on as if no path were flagged, and the trace
-ports show them like any other round. A RATE0 leaf makes no broadcast. It comes in the next cycle when no earlier leaf is
+ports show them like any other round. A RATE0 leaf makes no broadcast.
+flag_valid_o comes in the cycle after leaf_valid_i when no earlier leaf is
 still being checked and the leaf's bits fall in one chunk of the interleaver
 table, which always holds for a single-bit or REP leaf that finds bng_crc
 idle. all_flagged_o is low from reset until a decode flags every active path,

@@ -440,13 +440,15 @@ static int cmd_latency(void) {
   printf("================================\n\n");
   printf("1. Cost Counts\n");
   printf("==============\n\n");
-  printf("The table below gives the cost counts of one decode at N = 512 (E = 512,\n"
-         "repetition) for every K. The plain SC columns are counted by the\n"
-         "double-precision decoder, which walks RATE0 and single-bit leaves, and the\n"
-         "fast-leaf columns by the fixed-point decoder. The decodes are noiseless, so\n"
-         "none ends early. Steps are node steps, and cycles are their cycles by the\n"
-         "node-step rule of the algorithm document. The last five columns split the\n"
-         "fast-leaf walk's leaves by kind.\n\n");
+  printf("The table below, written by make latency-table, gives the cost counts of\n"
+         "one decode at N = 512 (E = 512, repetition) for every K. The plain SC\n"
+         "columns are counted by the double-precision decoder, which walks RATE0 and\n"
+         "single-bit leaves, and the fast-leaf columns by the fixed-point decoder. The\n"
+         "decodes are noiseless, so none ends early. Steps are node steps, and cycles\n"
+         "are their cycles by the node-step rule of Bingen-SCL Algorithm, section 7.\n"
+         "The last five columns split the fast-leaf walk's leaves by kind. The RTL's\n"
+         "cycles at three of these codes are given in Bingen-SCL Decoder Core,\n"
+         "section 6.\n\n");
 
   latency_rule('=');
   printf("%-5s  %-27s  %s\n", "", "plain SC", "fast leaves");

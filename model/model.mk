@@ -113,3 +113,21 @@ far: model-build
 latency-table: model-build
 	@$(MODEL_BIN) latency > doc/latency.rst
 	@echo "latency-table: doc/latency.rst written"
+
+# Frame errors of the fixed and double models at each trial scale, 3,000
+# frames of seed 5 per case near its 1% point
+SCALE_TRIALS := 2 3 4 5 6 7 8 12 16
+SCALE_CASES  := 40,2048,-12 140,512,-1.5 100,1024,-6
+
+.PHONY: scale-table
+
+scale-table: model-build
+	@echo "scale-table: A E Es/N0 scale fixed_errors double_errors, 3000 frames, seed 5"
+	@for case in $(SCALE_CASES); do \
+	  IFS=, read -r a e snr <<< "$$case"; \
+	  for scale in $(SCALE_TRIALS); do \
+	    $(MODEL_BIN) bler --payload $$a --e $$e --snr $$snr --frames 3000 --seed 5 --scale $$scale | \
+	      awk -v a=$$a -v e=$$e -v scale=$$scale '!/^#/ { print "scale-table:", a, e, $$1, scale, $$3, $$4; n++ } \
+	        END { exit n != 1 }' || { echo "scale-table: no result for A=$$a E=$$e scale $$scale" >&2; exit 1; }; \
+	  done; \
+	done
