@@ -94,15 +94,18 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make test VARIANT=scan` | CI | the scan build's top-level tests |
 | `make test-<name>` | | one sub-target of `make test`, for example `make test-core` or `make test-top` |
 | `make test-top-<name>` | | one top-level test, for example `make test-top-latency` |
+| `make lint-top` | | Verilator `-Wall` on the top-level testbench files |
 | `make coverage` | CI | merges the coverage data of both builds' `make test`, line and branch per unit and every cover point |
 | `make formal` | CI | SymbiYosys proofs of order, ownership, selection, combining and the leaf's rounds |
 | `make mutants` | CI | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants-draw` | | draws mutant rows for a unit that has fewer than its share |
 | `make formal-faults` | | planted faults that each proof must catch |
 | `make eqy-chanbuf` | | eqy proof that bng_chanbuf equals its version at commit `CHANBUF_REF` |
 | `make model` | | builds `model/bng_model` and the model library of the testbenches |
 | `make bler VARIANT=ue` | | nine accuracy cases, five SNR points of 20,000 frames, RTL, fixed-point and double-precision columns |
 | `make far VARIANT=ue` | | 200,000 noise-only decodes against four RNTIs per case, the same three columns |
 | `make core-cycles` | | cycles per decode of the core at N = 512 |
+| `make core-sweep`, `make core-vectors` | | model jobs of one code, or the frames of a vector file (`VECTORS=<file>`), decoded on the core testbench |
 | `make test-ratrec-cycles` | | rate-recovery cycles of every job against E/8 + 16 |
 | `make latency-table` | | writes `doc/latency.rst` from the model |
 | `make scale-table` | | frame errors of the model at nine quantization scales |
@@ -113,6 +116,7 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make pnr UNIT=<module>` | | the OpenROAD flow on one unit, then `make pnr-signoff` |
 | `make pnr-signoff UNIT=<module>` | | timing of a finished layout, one session per corner |
 | `make pnr-report` | | per-unit and per-corner layout figures |
+| `make clean` | | removes `BUILD` |
 
 The model runs from the command line, for example
 
