@@ -88,7 +88,12 @@ RATE0 and REP leaves are reduced by bng_sc_reduce, 64 LLRs a cycle per lane as
 the steps produce them. Two adder trees give the penalty of deciding all zeros
 (the magnitudes of the negative LLRs) and of deciding all ones (the positive
 LLRs), summed over the chunks. A RATE0 leaf sends the first as an ADD while the
-walk goes on, and a REP leaf offers both as the two deltas of one SELECT.
+walk goes on, and a REP leaf offers both as the two deltas of one SELECT. The
+sums end in the accumulator registers of bng_sc_reduce. The request register
+takes only the operation in the cycle the last chunk is summed, and the deltas
+are read from the accumulators while the request is offered. No round is in
+flight then, so bng_list takes the request in its first cycle, before the next
+chunk can change the accumulators.
 
 A RATE1 or SPC leaf has at most 32 bits, so its LLRs come from one step.
 bng_sc_order captures their magnitudes and hard decisions, and from the next
@@ -98,10 +103,12 @@ descendant of a path inside the leaf shares that path's LLRs and order, so a
 slot keeps only the lane it descends from (its origin), the positions it has
 flipped against that lane's hard decisions, and the parity of its flips. The
 broadcast permutes them like the pointer tables. Round r flips the position of
-rank r in a RATE1 leaf and of rank r + 1 in an SPC leaf. The first round takes
-its rank straight from the minimum tree in the cycle it is found. The request
-register is free in that cycle, because no round is in flight and a RATE0 ADD
-still held there is accepted in it. In an SPC leaf the first round carries
+rank r in a RATE1 leaf and of rank r + 1 in an SPC leaf. The first round is
+loaded in the cycle its rank is found. The request register is free in that
+cycle, because no round is in flight and a RATE0 ADD still held there is
+accepted in it. As with the sums, the register takes only the operation, and
+the deltas are read from the rank registers of bng_sc_order in the next cycle,
+in which bng_list takes the round. In an SPC leaf the first round carries
 the parity penalty in both deltas, which gives the same metrics as adding the
 penalty before the round.
 
@@ -115,10 +122,10 @@ round is formed the minimum tree has found 2r (RATE1) or 2r + 1 (SPC) ranks, or
 all min(L, Nv) of them, so the rank is always there in time. A round is
 therefore never late, and the leaf has no second way to offer one. Assertions
 check that a flip leaf never misses the cycle of a round, that it never waits
-with nothing offered or in flight, and that every chained operation is taken
-when offered. The proof run by make formal shows the same properties in every
-reachable state, with no depth bound, and takes the handshakes of bng_list and
-the walk controller as assumptions.
+with nothing offered or in flight, and that every chained operation, every sum
+and every first round is taken when offered. The proof run by make formal
+shows the same properties in every reachable state, with no depth bound, and
+takes the handshakes of bng_list and the walk controller as assumptions.
 
 Between broadcasts the leaf registers, for each of the 16 candidates, the
 codeword x it would finish with, including the SPC parity fix on the rank-0

@@ -115,7 +115,6 @@ module bng_sc_leaf
   logic [L-1:0][Ranks-1:0][MagW-1:0] rank_mag;
   logic [L-1:0][LEAF_MAX-1:0] hard;
   logic [L-1:0] parity;
-  logic [L-1:0][MagW-1:0] next_mag;
 
   bng_sc_order u_order (
       .clk_i     (clk_i),
@@ -128,8 +127,7 @@ module bng_sc_leaf
       .pos_o     (rank_pos),
       .mag_o     (rank_mag),
       .hard_o    (hard),
-      .parity_o  (parity),
-      .next_mag_o(next_mag)
+      .parity_o  (parity)
   );
 
   // ==========================================================================
@@ -307,6 +305,8 @@ module bng_sc_leaf
 
   list_req_t req_q;
   logic req_valid_q;
+  logic sum_held_q;
+  logic first_held_q;
   logic accept;
   logic accept_q;
   logic inflight_q;
@@ -335,16 +335,15 @@ module bng_sc_leaf
 
   always_comb begin
     sum_req    = '0;
-    sum_req.op = reduce_rep ? LIST_OP_SELECT : LIST_OP_ADD;
+    sum_req.op = req_q.op;
     for (int unsigned k = 0; k < L; k++) begin
       sum_req.delta0[k] = zeros[k];
-      sum_req.delta1[k] = reduce_rep ? ones[k] : '0;
+      sum_req.delta1[k] = (req_q.op == LIST_OP_SELECT) ? ones[k] : '0;
     end
   end
 
-  // The first flip round takes its rank straight from the search in the
-  // cycle it is found. Every slot is still its own origin then. The first SPC
-  // round carries the parity penalty in both deltas, which gives the same
+  // Every slot is still its own origin in the first flip round. The first
+  // SPC round carries the parity penalty in both deltas, which gives the same
   // metrics as adding it before the round.
   list_req_t first_req;
 
@@ -354,12 +353,12 @@ module bng_sc_leaf
     for (int unsigned p = 0; p < L; p++) begin
       if (active_i[p]) begin
         if (!spc) begin
-          first_req.delta1[p] = METRIC_W'(next_mag[p]);
+          first_req.delta1[p] = METRIC_W'(rank_mag[p][0]);
         end else if (!parity[p]) begin
-          first_req.delta1[p] = mag_sum(next_mag[p], rank_mag[p][0]);
+          first_req.delta1[p] = mag_sum(rank_mag[p][1], rank_mag[p][0]);
         end else begin
           first_req.delta0[p] = METRIC_W'(rank_mag[p][0]);
-          first_req.delta1[p] = METRIC_W'(next_mag[p]);
+          first_req.delta1[p] = METRIC_W'(rank_mag[p][1]);
         end
       end
     end
@@ -406,13 +405,22 @@ module bng_sc_leaf
   // without writing x or u when nothing is left in flight.
   assign abandon = pending_q && stop_i && !req_valid_q && !inflight_q;
 
+  // A sum or a first flip round is loaded as its operation alone, in the
+  // cycle that bng_sc_reduce or bng_sc_order registers its sums or its rank.
+  // Its deltas are read from those registers while it is offered, which is
+  // only the next cycle, because no round is in flight then.
+  list_req_t head_req;
+
+  always_comb begin
+    head_req    = '0;
+    head_req.op = (load_sum && !reduce_rep) ? LIST_OP_ADD : LIST_OP_SELECT;
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_bit) begin
       req_q <= bit_req;
-    end else if (load_sum) begin
-      req_q <= sum_req;
-    end else if (load_first) begin
-      req_q <= first_req;
+    end else if (load_sum || load_first) begin
+      req_q <= head_req;
     end else if (load_chain) begin
       req_q <= chain_req;
     end
@@ -420,17 +428,23 @@ module bng_sc_leaf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_round_q <= '0;
-      accept_q    <= 1'b0;
-      inflight_q  <= 1'b0;
+      req_valid_q  <= 1'b0;
+      sum_held_q   <= 1'b0;
+      first_held_q <= 1'b0;
+      req_round_q  <= '0;
+      accept_q     <= 1'b0;
+      inflight_q   <= 1'b0;
     end else begin
       accept_q <= accept && (req_q.op == LIST_OP_SELECT);
 
       if (load_bit || load_sum || load_first || load_chain) begin
-        req_valid_q <= 1'b1;
+        req_valid_q  <= 1'b1;
+        sum_held_q   <= load_sum;
+        first_held_q <= load_first;
       end else if (accept) begin
-        req_valid_q <= 1'b0;
+        req_valid_q  <= 1'b0;
+        sum_held_q   <= 1'b0;
+        first_held_q <= 1'b0;
       end
 
       if (load_first) begin
@@ -447,8 +461,17 @@ module bng_sc_leaf
     end
   end
 
+  always_comb begin
+    if (sum_held_q) begin
+      list_req_o = sum_req;
+    end else if (first_held_q) begin
+      list_req_o = first_req;
+    end else begin
+      list_req_o = req_q;
+    end
+  end
+
   assign list_req_valid_o = req_valid_q;
-  assign list_req_o       = req_q;
 
   // ==========================================================================
   // Finished leaf
@@ -543,6 +566,10 @@ module bng_sc_leaf
   `BNG_ASSERT(NoFlipStall, !flip_stalled)
   `BNG_ASSERT(ChainTakenWhenOffered, (list_req_valid_o && list_req_o.chain) |-> list_req_ready_i)
   `BNG_ASSERT(ChainOnlyInFlight, (list_req_valid_o && list_req_o.chain) |-> inflight_q)
+  `BNG_ASSERT(SumTakenWhenOffered, (list_req_valid_o && sum_held_q) |-> list_req_ready_i)
+  `BNG_ASSERT(FirstTakenWhenOffered, (list_req_valid_o && first_held_q) |-> list_req_ready_i)
+  `BNG_ASSERT(HeldIsOneKind, !(sum_held_q && first_held_q))
+  `BNG_ASSERT(HeldOnlyWhenValid, (sum_held_q || first_held_q) |-> req_valid_q)
   `BNG_ASSERT(LeafStartsWhenReady, (leaf_step && step_first_i) |-> leaf_ready_o)
   `BNG_ASSERT(SelectAnswersLeaf, sel_valid_i |-> pending_q && inflight_q)
   `BNG_ASSERT(NoStepWhileSelecting, pending_q |-> !step_valid_i || (kind_q == LEAF_REP))

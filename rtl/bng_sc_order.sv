@@ -22,8 +22,7 @@ module bng_sc_order
     output logic [      L-1:0][     Ranks-1:0][PosW-1:0] pos_o,
     output logic [      L-1:0][     Ranks-1:0][MagW-1:0] mag_o,
     output logic [      L-1:0][  LEAF_MAX-1:0]           hard_o,
-    output logic [      L-1:0]                           parity_o,
-    output logic [      L-1:0][      MagW-1:0]           next_mag_o
+    output logic [      L-1:0]                           parity_o
 );
 
   // Key of one entry: taken or past the leaf, then |llr|. The tree keeps the
@@ -135,11 +134,6 @@ module bng_sc_order
   assign pos_o   = rank_pos_q;
   assign mag_o   = rank_mag_q;
   assign hard_o  = hard_q;
-
-  // The position being taken this cycle, for a request that cannot wait
-  for (genvar k = 0; k < L; k++) begin : gen_next
-    assign next_mag_o[k] = taken[k].mag;
-  end
 
   for (genvar k = 0; k < L; k++) begin : gen_parity
     assign parity_o[k] = ^hard_q[k];

@@ -90,26 +90,32 @@ module bng_sc_reduce
   // Sums over the chunks
   // ==========================================================================
 
+  metric_t [L-1:0] zeros_d;
+  metric_t [L-1:0] ones_d;
   metric_t [L-1:0] zeros_q;
   metric_t [L-1:0] ones_q;
 
   always_comb begin
     for (int unsigned k = 0; k < L; k++) begin
-      zeros_o[k] = (capture_first_q ? '0 : zeros_q[k]) + METRIC_W'(signed_sum(capture_q[k], 1'b1));
-      ones_o[k]  = (capture_first_q ? '0 : ones_q[k]) + METRIC_W'(signed_sum(capture_q[k], 1'b0));
+      zeros_d[k] = (capture_first_q ? '0 : zeros_q[k]) + METRIC_W'(signed_sum(capture_q[k], 1'b1));
+      ones_d[k]  = (capture_first_q ? '0 : ones_q[k]) + METRIC_W'(signed_sum(capture_q[k], 1'b0));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (capture_valid_q) begin
-      zeros_q <= zeros_o;
-      ones_q  <= ones_o;
+      zeros_q <= zeros_d;
+      ones_q  <= ones_d;
     end
   end
 
-  assign busy_o = capture_valid_q;
-  assign done_o = capture_valid_q && capture_last_q;
-  assign rep_o  = capture_rep_q;
+  // The sums leave from their registers in the cycle after done_o and hold
+  // until the next chunk is summed, so the adder tree ends at a flop here
+  assign busy_o  = capture_valid_q;
+  assign done_o  = capture_valid_q && capture_last_q;
+  assign rep_o   = capture_rep_q;
+  assign zeros_o = zeros_q;
+  assign ones_o  = ones_q;
 
   // ==========================================================================
   // Assertions

@@ -246,6 +246,8 @@ module fv_sc_leaf
   // Each of these is also a concurrent assertion of bng_sc_leaf or bng_list
   logic chain_taken;
   logic chain_in_flight;
+  logic sum_taken;
+  logic first_taken;
   logic one_load;
   logic not_overwritten;
   logic no_late_round;
@@ -256,6 +258,8 @@ module fv_sc_leaf
 
   assign chain_taken = !(req_valid && req.chain) || req_ready;
   assign chain_in_flight = !(req_valid && chained) || list_busy_q;
+  assign sum_taken = !(req_valid && u_leaf.sum_held_q) || req_ready;
+  assign first_taken = !(req_valid && u_leaf.first_held_q) || req_ready;
   assign one_load = (u_leaf.loads <= 3'd1);
   assign not_overwritten = !(u_leaf.load_bit || u_leaf.load_sum || u_leaf.load_first) ||
       !u_leaf.req_valid_q || u_leaf.accept;
@@ -270,6 +274,8 @@ module fv_sc_leaf
     if (rst_ni && booted_q) begin
       ChainTakenWhenOffered : assert (chain_taken);
       ChainOnlyInFlight : assert (chain_in_flight);
+      SumTakenWhenOffered : assert (sum_taken);
+      FirstTakenWhenOffered : assert (first_taken);
       OneLoadPerCycle : assert (one_load);
       ReqNotOverwritten : assert (not_overwritten);
       NoLateRound : assert (no_late_round);
