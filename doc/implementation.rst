@@ -290,6 +290,11 @@ bng_sched                  +881.3  end-record queue through the scan
                                    enumerator to the occasion state
 =========================  ======  ============================================
 
+The bng_sc_leaf row is from before the sums of bng_sc_reduce were read from
+its accumulators (section 3.4). That path now ends at the accumulators, which
+is the bng_sc_reduce row, and the list request of bng_sc_leaf starts at flops.
+No whole-block run has been made since, so neither path has a newer figure.
+
 3.4 Units Alone
 ---------------
 
@@ -307,17 +312,27 @@ bng_sc_lanes       351,897  -1047.7 ps   step_stage_i through the pointer table,
                                          child_llr_o (4,096 endpoints) and to the
                                          stage copies (16,750 endpoints, at worst
                                          -127.0 ps)
-bng_sc_leaf        128,405  +78.9 ps     u = x G registered per candidate; before
-                                         that 122,019 cells and -194.6 ps from
-                                         sel_choice_i to leaf_o (234 endpoints)
+bng_sc_leaf        128,107  +70.6 ps     sel_parent_i to leaf_o, with the sums
+                                         and the first rank read from registers
+                                         of the sub-units; before that 128,405
+                                         cells and +78.9 ps on the same path,
+                                         and before u = x G was registered per
+                                         candidate 122,019 cells and -194.6 ps
+                                         from sel_choice_i to leaf_o (234
+                                         endpoints)
 bng_psum           72,966   +120.8 ps    after its rewrite for simulation speed;
                                          before it 68,359 cells and -1.0 ps from
                                          rd_chunk_i through the read port to rd_o
                                          (4 endpoints)
-bng_sc_reduce      59,320   -332.8 ps    capture registers through the adder tree
-                                         to zeros_o (131 endpoints)
-bng_sc_order       26,992   -42.6 ps     sort registers to next_mag_o (22
-                                         endpoints)
+bng_sc_reduce      59,114   +698.2 ps    capture registers through the adder tree
+                                         to the accumulators, which drive zeros_o
+                                         and ones_o; before that 59,320 cells and
+                                         -332.8 ps through the adder tree to
+                                         zeros_o (131 endpoints)
+bng_sc_order       26,875   +937.4 ps    sort registers through the minimum tree
+                                         to the taken flags; before next_mag_o was
+                                         removed 26,992 cells and -42.6 ps to
+                                         next_mag_o (22 endpoints)
 bng_list           88,339   -1.0 ps      psum_rd_chunk_i through the partial-sum
                                          read port, 4 endpoints
 bng_crc            27,868   +79.4 ps
@@ -337,16 +352,32 @@ bng_chanbuf_setup  38,382   +226.7 ps    dec_buf_i through the read multiplexer
                                          to dec_frozen_o
 =================  =======  ===========  ==========================================
 
-The bng_psum, bng_sc_reduce and bng_sc_order rows come from a later tree than
-the others except the channel buffer rows. In the block, step_stage_i and
+The bng_psum row comes from a later tree than the others except the channel
+buffer rows, and the bng_sc_leaf, bng_sc_reduce and bng_sc_order rows from a
+later one still. In the block, step_stage_i and
 rd_chunk_i come from registers of bng_sc_ctrl, sel_choice_i from the output
 register of bng_list_sort, and child_llr_o and rd_o lead to flops of the stage
-copies and the leaf processors. zeros_o of bng_sc_reduce feeds the leaf's
-list request, which passes with +231.1 ps in the run of section 3.3.
+copies and the leaf processors.
 dec_buf_i of both channel buffer sub-units is the decode pointer register of
 bng_chanbuf.
 The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
 controller's label lookup passes alone with a full input budget on labels_i.
+
+bng_sc_reduce and bng_sc_order used to miss alone on paths from a register
+through their trees to an output, which the SDC gives 60 percent of the
+period. Inside the block both outputs fed the leaf's list request, which
+passed with +231.1 ps (section 3.3). The trees now end at flops of their own
+units. zeros_o and ones_o are the accumulator registers of bng_sc_reduce, and
+bng_sc_order no longer has next_mag_o, the position that its minimum tree
+takes in the current cycle. For a sum and for the first round of a flip leaf,
+bng_sc_leaf loads only the operation into its request register, in the cycle
+in which the accumulators or the rank registers of bng_sc_order are loaded,
+and reads the deltas from those registers while the request is offered
+(Bingen-SCL Decoder Core, section 4). bng_list takes such a request in the
+cycle it is first offered, so no cycle is added, and make core-cycles and make
+test-top-latency give the same figures as before the change. The active lanes
+of a first round are registered with it, so the change adds no path from an
+input to an output of bng_sc_leaf.
 
 In bng_dma the ring pointers wrap when the incremented index equals
 RING_SIZE. With the equivalent test of the index against RING_SIZE - 1, ABC
@@ -532,7 +563,7 @@ bng_sc_lane_fg     every input         child_llr_o          no flops, the crossb
                                                             f/g elements of the node    block +225.5
                                                             step                        into
                                                                                         bng_sc_order
-bng_sc_leaf        sel_valid_i,        leaf_o,              a selection broadcast       alone +81.0    synth
+bng_sc_leaf        sel_valid_i,        leaf_o,              a selection broadcast       alone +70.6    synth
                    sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
                    sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
                    step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
@@ -542,7 +573,7 @@ bng_sc_leaf        sel_valid_i,        leaf_o,              a selection broadcas
                    step_stage_i,
                    leaf_level_i,
                    leaf_final_i
-bng_sc_leaf        list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +383.0   synth
+bng_sc_leaf        list_req_ready_i,   leaf_ready_o         a leaf starts in the cycle  alone +401.8   synth
                    step_kind_i                              its request register frees
 bng_list           list_req_i          list_req_ready_o     a chained request is taken  alone +392.1   synth
                                                             in the broadcast cycle, so
@@ -810,23 +841,18 @@ bng_sc_ctrl       5,653    not run, a first layout at 40 percent utilization
 bng_sc_lane_copy  15,957   not run
 bng_sc_lane_fg    26,990   not run
 bng_list_sort     9,677    not run to the end
-bng_sc_order      26,992   not run, misses setup alone in make synth
-                           (section 3.4)
-bng_sc_reduce     59,320   not run, misses setup alone in make synth
-                           (section 3.4), laid out with no other layout
-                           beside it
+bng_sc_order      26,875   not run
+bng_sc_reduce     59,114   not run, laid out with no other layout beside
+                           it
 bng_chanbuf_llr   37,104   not run, laid out with no other layout beside it
 bng_chanbuf_setup 38,382   not run, laid out with no other layout beside it
 ================  =======  ================================================
 
-bng_sc_reduce and bng_sc_order are expected to miss WC setup when laid out
-alone as well, on paths from a register to an output that the SDC gives 60
-percent of the period. The proposed fix for bng_sc_reduce is to drive zeros_o
-and ones_o from the zeros_q and ones_q registers, which adds a cycle to every
-rate-0 and repetition leaf. For bng_sc_order it is a register on next_mag_o,
-which adds a cycle to the first flip round of every rate-1 and SPC leaf.
-Neither is applied. Both outputs feed the leaf's list request, whose worst
-path passes with +231.1 ps in the whole-block run of section 3.3.
+bng_sc_reduce and bng_sc_order missed setup alone in make synth, on paths
+from a register through their trees to an output that the SDC gives 60
+percent of the period. Both trees now end at flops of their own units, at no
+cost in cycles, and both units meet setup alone in make synth (section 3.4).
+Neither has been laid out since.
 
 4.3 Units Not Laid Out
 ----------------------

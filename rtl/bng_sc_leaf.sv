@@ -307,6 +307,7 @@ module bng_sc_leaf
   logic req_valid_q;
   logic sum_held_q;
   logic first_held_q;
+  logic [L-1:0] first_active_q;
   logic accept;
   logic accept_q;
   logic inflight_q;
@@ -351,7 +352,7 @@ module bng_sc_leaf
     first_req    = '0;
     first_req.op = LIST_OP_SELECT;
     for (int unsigned p = 0; p < L; p++) begin
-      if (active_i[p]) begin
+      if (first_active_q[p]) begin
         if (!spc) begin
           first_req.delta1[p] = METRIC_W'(rank_mag[p][0]);
         end else if (!parity[p]) begin
@@ -428,12 +429,13 @@ module bng_sc_leaf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q  <= 1'b0;
-      sum_held_q   <= 1'b0;
-      first_held_q <= 1'b0;
-      req_round_q  <= '0;
-      accept_q     <= 1'b0;
-      inflight_q   <= 1'b0;
+      req_valid_q    <= 1'b0;
+      sum_held_q     <= 1'b0;
+      first_held_q   <= 1'b0;
+      first_active_q <= '0;
+      req_round_q    <= '0;
+      accept_q       <= 1'b0;
+      inflight_q     <= 1'b0;
     end else begin
       accept_q <= accept && (req_q.op == LIST_OP_SELECT);
 
@@ -448,7 +450,8 @@ module bng_sc_leaf
       end
 
       if (load_first) begin
-        req_round_q <= '0;
+        first_active_q <= active_i;
+        req_round_q    <= '0;
       end else if (load_chain) begin
         req_round_q <= req_round_q + 1'b1;
       end
