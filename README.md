@@ -171,7 +171,7 @@ The table below gives the other figures measured in this tree.
 | early-terminated noise decode, N = 512, A = 140 | 292 cycles | `make core-cycles` |
 | rate recovery per job | within E/8 + 16 for every case, 266 cycles at E = 2,048 | `make test-ratrec-cycles` |
 | top-level simulation speed, latency test, built at -O2 without coverage | 6,770 cycles/s | `make test-top-latency` |
-| units synthesized alone against 40 percent port budgets | bng_sc_reduce -332.8 ps, bng_sc_order -42.6 ps, bng_list -1.0 ps, and bng_sc_lanes -1,047.7 ps on ports that flops drive inside the block. The other units run alone meet timing (Bingen-SCL Implementation, section 3.4) | `make synth TOP=<unit>` |
+| units synthesized alone against 40 percent port budgets | bng_list -1.0 ps and bng_sc_lanes -1,047.7 ps on ports that flops drive inside the block. The other units run alone meet timing, among them bng_sc_reduce with +698.2 ps and bng_sc_order with +937.4 ps, which missed by 332.8 ps and 42.6 ps before their trees ended at flops of their own (Bingen-SCL Implementation, section 3.4) | `make synth TOP=<unit>` |
 | bng_ingress laid out | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_ingress` |
 | bng_regs laid out | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_regs` |
 | bng_rntirec laid out (scan build) | WC setup +8.1 ps, BC hold +105.9 ps, 646 cells, 0 DRC, 0 antenna | `make pnr VARIANT=scan UNIT=bng_rntirec` |
@@ -211,7 +211,6 @@ weakness found by a test or by reasoning.
 | Item | Reason |
 |------|--------|
 | Layout not finished | Layout runs unit by unit. bng_ingress, bng_regs and bng_rntirec meet timing at both corners. bng_sched and bng_ratrec were still running when this was written, and bng_crc, bng_sc_ctrl, bng_sc_lane_copy, bng_sc_lane_fg, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because the accuracy runs held the processors and a layout takes one to two hours here. bng_psum (72,966 cells) is above the size that lays out here and has no sub-units. Paths between units are timed only in `make synth` (Bingen-SCL Implementation, sections 4.2 and 4.3). |
-| bng_sc_reduce and bng_sc_order miss setup alone | Alone in `make synth`, bng_sc_reduce misses by 332.8 ps and bng_sc_order by 42.6 ps on paths from a register to an output that the SDC gives 60 percent of the period, so their layouts are expected to miss WC setup. The proposed fixes add a cycle to some leaves and are not applied (Bingen-SCL Implementation, section 4.3). |
 | bng_dma layout is of the old RTL | The layout missed WC setup by 322.2 ps from ring_rd_i through the unread count to watermark_o. The level is now registered, which delays IRQ_STATUS.WATERMARK and irq_o by one cycle, and `make synth TOP=bng_dma` gives +134.0 ps, but the unit has not been laid out again. |
 | Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress, bng_regs and bng_dma figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
 | No netlist check | No make target simulates the synthesized netlist, so the netlist has not passed a top-level test and leaving reset from X in Icarus has not been checked. |
