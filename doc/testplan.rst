@@ -1024,6 +1024,8 @@ enum_offer_into_busy       sched_enum      OfferWhileIssuing
 enum_job_buffer_stale      sched_enum      JobOfRunningOccasion
 enum_offer_in_flush        sched_enum      OfferWhileIssuing
 own_hold_not_owned         ownership/scan  HeldKeepsOwned
+leaf_chain_as_first        sc_leaf/prove   FirstTakenWhenOffered
+leaf_chain_as_sum          sc_leaf/prove   SumTakenWhenOffered
 =========================  ==============  =====================================================
 
 For fifo_read_wrap abc pdr reports a counterexample, which yosys-witness then
@@ -1046,8 +1048,10 @@ flag, by HeldKeepsOwned.
 make formal-faults took 4 minutes 22 seconds of wall time with FORMAL_JOBS =
 4, and combine_minus_128 timed out in it. Run alone by make formal-faults with
 the limit of twice FORMAL_TIMEOUT that run.sh gives ratrec_combine, it was
-caught in 67 s. own_hold_not_owned is not part of that run and was caught when
-run alone by make formal-faults.
+caught in 67 s. own_hold_not_owned, leaf_chain_as_first and leaf_chain_as_sum
+are not part of that run and were caught when run alone by make formal-faults.
+The two leaf faults offer a chained round as a first round or as a sum,
+without its chain bit, while bng_list is busy.
 
 6.5 Not Proved
 --------------

@@ -177,7 +177,7 @@ The table below gives the other figures measured in this tree.
 | bng_rntirec laid out (scan build) | WC setup +8.1 ps, BC hold +105.9 ps, 646 cells, 0 DRC, 0 antenna | `make pnr VARIANT=scan UNIT=bng_rntirec` |
 | bng_dma laid out, before its watermark level was registered | WC setup -322.2 ps (TNS -340.1 ps), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_dma` |
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
-| planted faults against the proofs | 32 of 32 caught | `make formal-faults` |
+| planted faults against the proofs | 32 of 32 caught, and the 2 added since for the leaf's request register caught when run alone | `make formal-faults` |
 | CI on a clean clone with an empty HOME | PASS in 30.0 minutes on 8 processors, with two layouts running beside it. The time on 2 processors was not measured. | `.ci/run` |
 
 ## 5 Cells per Unit
