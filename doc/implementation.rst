@@ -354,10 +354,10 @@ bng_chanbuf_setup  38,382   +226.7 ps    dec_buf_i through the read multiplexer
 
 The bng_psum row comes from a later tree than the others except the channel
 buffer rows, and the bng_sc_leaf, bng_sc_reduce and bng_sc_order rows from a
-later one still. In the block, step_stage_i and
-rd_chunk_i come from registers of bng_sc_ctrl, sel_choice_i from the output
-register of bng_list_sort, and child_llr_o and rd_o lead to flops of the stage
-copies and the leaf processors.
+later one still. In the block, step_stage_i and rd_chunk_i come from
+registers of bng_sc_ctrl, sel_choice_i from the output register of
+bng_list_sort, and child_llr_o and rd_o lead to flops of the stage copies and
+the leaf processors.
 dec_buf_i of both channel buffer sub-units is the decode pointer register of
 bng_chanbuf.
 The same paths pass in the whole-block runs of sections 3.1 and 3.2. The walk
@@ -368,16 +368,17 @@ through their trees to an output, which the SDC gives 60 percent of the
 period. Inside the block both outputs fed the leaf's list request, which
 passed with +231.1 ps (section 3.3). The trees now end at flops of their own
 units. zeros_o and ones_o are the accumulator registers of bng_sc_reduce, and
-bng_sc_order no longer has next_mag_o, the position that its minimum tree
-takes in the current cycle. For a sum and for the first round of a flip leaf,
-bng_sc_leaf loads only the operation into its request register, in the cycle
-in which the accumulators or the rank registers of bng_sc_order are loaded,
-and reads the deltas from those registers while the request is offered
+bng_sc_order no longer has next_mag_o, the magnitude that its minimum tree
+takes out in the current cycle. For a sum and for the first round of a flip
+leaf, bng_sc_leaf loads only the operation into its request register, in the
+cycle in which the accumulators or the rank registers of bng_sc_order are
+loaded, and reads the deltas from those registers while the request is offered
 (Bingen-SCL Decoder Core, section 4). bng_list takes such a request in the
-cycle it is first offered, so no cycle is added, and make core-cycles and make
-test-top-latency give the same figures as before the change. The active lanes
-of a first round are registered with it, so the change adds no path from an
-input to an output of bng_sc_leaf.
+cycle it is first offered, so no cycle is added. make core-cycles gives 421
+cycles start to start at N = 512 and A = 140, and make test-top-latency 9,003
+to 11,127 cycles for its four occasions, the same figures as before the
+change. The active lanes of a first round are registered with it, so the
+change adds no path from an input to an output of bng_sc_leaf.
 
 In bng_dma the ring pointers wrap when the incremented index equals
 RING_SIZE. With the equivalent test of the index against RING_SIZE - 1, ABC
@@ -842,8 +843,7 @@ bng_sc_lane_copy  15,957   not run
 bng_sc_lane_fg    26,990   not run
 bng_list_sort     9,677    not run to the end
 bng_sc_order      26,875   not run
-bng_sc_reduce     59,114   not run, laid out with no other layout beside
-                           it
+bng_sc_reduce     59,114   not run, laid out with no other layout beside it
 bng_chanbuf_llr   37,104   not run, laid out with no other layout beside it
 bng_chanbuf_setup 38,382   not run, laid out with no other layout beside it
 ================  =======  ================================================
@@ -852,7 +852,7 @@ bng_sc_reduce and bng_sc_order missed setup alone in make synth, on paths
 from a register through their trees to an output that the SDC gives 60
 percent of the period. Both trees now end at flops of their own units, at no
 cost in cycles, and both units meet setup alone in make synth (section 3.4).
-Neither has been laid out since.
+Neither has been laid out.
 
 4.3 Units Not Laid Out
 ----------------------
