@@ -137,9 +137,10 @@ starts in the next. The start is decided only when b is not filling and no
 marked beat for b is accepted in the deciding cycle. The decision consumes the
 valid flag of b, and owned_i for b is set from the next cycle, so no marked
 beat for b can be accepted before the start takes effect. A fill and an
-occasion start therefore never meet on one buffer. fill_start_o reaches only
-registers in the scheduler, and the stream input has no path to its job
-pipeline or end-record queue. valid_clear_i for a buffer that is filling is
+occasion start therefore never meet on one buffer. In the scheduler,
+fill_start_o reaches the start decision and, through it, valid_clear_o, which
+returns to the valid flags of bng_ingress in the same cycle. It has no path to
+the job pipeline or the end-record queue. valid_clear_i for a buffer that is filling is
 ignored.
 
 STATUS.VALIDn, STATUS.OWNEDn and STATUS.PENDING change in the same cycles as
