@@ -1,9 +1,9 @@
 # ============================================================================
-# core.mk : tb_core build, tests, cycle table and RTL runs
+# core.mk : shared bench rules, tb_core build, tests and cycle table
 # ============================================================================
 
 # ----------------------------------------------------------------------------
-# Sources and build
+# Shared bench build and run
 # ----------------------------------------------------------------------------
 
 DV_DIR        := $(BUILD)/dv_core
@@ -13,11 +13,14 @@ DV_RTL        := $(filter %.sv,$(shell sed 's://.*::' $(DV_RTL_LIST) 2>/dev/null
 
 # Modules missing from the file list are found through +incdir+rtl, so every
 # RTL file is a prerequisite
-DV_RTL_DEPS   := $(DV_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh dv/formal/*.sv dv/formal/*.svh dv/formal/*.f)
+DV_RTL_DEPS   := $(DV_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh dv/formal/*.sv dv/formal/*.svh dv/formal/*.f) \
+                 dv/common/dv.vlt
 
 # The package goes first when the file list does not name it
 DV_PKG        := $(if $(filter rtl/bng_pkg.sv,$(DV_RTL)),,rtl/bng_pkg.sv)
 DV_COMMON     := dv/common/bng_tb_pkg.sv dv/common/bng_tb_clock.sv
+DV_DPI        := dv/common/bng_dpi_pkg.sv $(DV_COMMON)
+DV_RUN        := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 # Warnings are kept in the build log. Any warning in a dv/ file fails the
 # build, while RTL warnings are left to make lint. The core flattens into a
@@ -28,9 +31,31 @@ DV_VERILATOR  := verilator --binary --timing --assert -Wall -Wno-fatal \
                  --output-split 3000 --output-split-cfuncs 300 \
                  rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST) -f dv/formal/bng_fv.f
 
+# The model library is loaded at run time, so a newer one needs no relink
+DV_LINK       := $(abspath $(MODEL_LIB)) -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))
+
+# $(call dv_build,<top module>,<sources and options>,<file list>) builds the
+# target. The file list replaces DV_RTL_LIST when given.
+define dv_build
+@mkdir -p $(@D)
+@echo "$(1): building in $(@D)"
+@$(if $(3),$(subst -f $(DV_RTL_LIST),-f $(3),$(DV_VERILATOR)),$(DV_VERILATOR)) $(2) --top-module $(1) \
+  --Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+@! grep -E '^%Warning.*dv/' $(@D)/build.log || { rm -f $@; exit 1; }
+endef
+
+# $(call dv_run,<bench>,<command>,<log>) passes when the command exits cleanly
+# and logs the bench's PASS line
+dv_run = if $(2) $(SIM_ARGS) > $(3) 2>&1 && grep -q "^$(1): PASS" $(3); then grep "^$(1):" $(3) | tail -n 4; \
+         else echo "$(1): FAILED, see $(3)"; grep -m 5 -E 'FAIL|Assertion|%Error' $(3) || tail -n 5 $(3); false; fi
+
+# ----------------------------------------------------------------------------
+# tb_core
+# ----------------------------------------------------------------------------
+
 CORE_DIR      := $(DV_DIR)/tb_core
 CORE_BIN      := $(CORE_DIR)/Vtb_core
-CORE_TB       := dv/common/bng_dpi_pkg.sv $(DV_COMMON) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv
+CORE_TB       := $(DV_DPI) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv
 
 # Tests run by make test-core, each on CORE_SEED, CORE_JOBS at a time.
 # CORE_STOP_ON_FAIL starts no test after the first failure, as the mutant
@@ -41,23 +66,10 @@ CORE_RUN          := +verilator+rand+reset+2 +verilator+seed+$(CORE_SEED) +seed=
 CORE_JOBS         ?= $(shell nproc)
 CORE_STOP_ON_FAIL ?=
 
-.PHONY: test-core core-cycles core-sweep
+.PHONY: test-core core-cycles
 
-# The model library is loaded at run time, so a newer one needs no relink
-$(MODEL_LIB):
-	@$(MAKE) --no-print-directory model
-
-$(CORE_BIN): $(CORE_TB) $(DV_RTL_DEPS) dv/common/dv.vlt dv/core/core.mk | $(MODEL_LIB)
-	@mkdir -p $(CORE_DIR)
-	@echo "tb_core: building in $(CORE_DIR)"
-	@$(DV_VERILATOR) $(CORE_TB) --top-module tb_core --Mdir $(CORE_DIR) \
-	  $(abspath $(MODEL_LIB)) -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB))) \
-	  > $(CORE_DIR)/build.log 2>&1 || { tail -n 40 $(CORE_DIR)/build.log; exit 1; }
-	@! grep -E '^%Warning.*dv/' $(CORE_DIR)/build.log || { rm -f $@; exit 1; }
-
-# ----------------------------------------------------------------------------
-# Tests
-# ----------------------------------------------------------------------------
+$(CORE_BIN): $(CORE_TB) $(DV_RTL_DEPS) dv/core/core.mk | model
+	$(call dv_build,tb_core,$(CORE_TB) $(DV_LINK))
 
 # Each test leaves PASS, FAIL or SKIPPED in CORE_DIR/runs/<test>, and the
 # results are printed in list order. A test with no result counts as failed.
@@ -84,52 +96,7 @@ test-core: $(CORE_BIN)
 	done; \
 	[ $$failed -eq 0 ]
 
-# ----------------------------------------------------------------------------
-# Cycle table
-# ----------------------------------------------------------------------------
-
 core-cycles: $(CORE_BIN)
 	@$(CORE_BIN) +test=cycles $(CORE_RUN) $(SIM_ARGS) > $(CORE_DIR)/cycles.log 2>&1 || { tail -n 5 $(CORE_DIR)/cycles.log; exit 1; }
 	@grep -q '^tb_core: PASS' $(CORE_DIR)/cycles.log
 	@sed -n 's/^core-cycles: //p' $(CORE_DIR)/cycles.log
-
-# ----------------------------------------------------------------------------
-# RTL sweep for make bler and make far
-# ----------------------------------------------------------------------------
-
-# Frame f is the model job of seed SWEEP_FIRST_SEED + f. SWEEP_RNTIS=four
-# loads four distinct valid RNTIs, as the false-alarm run needs, and
-# SWEEP_RNTI fixes the transmitted RNTI (a negative value draws one per frame).
-SWEEP_A          ?= 40
-SWEEP_E          ?= 1024
-SWEEP_SNR        ?= 0.0
-SWEEP_FRAMES     ?= 100
-SWEEP_FIRST_SEED ?= 1
-SWEEP_FLAGS      ?= 0
-SWEEP_RNTIS      ?= one
-SWEEP_RNTI       ?= -1
-SWEEP_LOG        ?= $(CORE_DIR)/sweep-$(SWEEP_A)-$(SWEEP_E)-$(SWEEP_SNR)-$(SWEEP_FLAGS).log
-
-core-sweep: $(CORE_BIN)
-	@$(CORE_BIN) +test=sweep $(CORE_RUN) +a=$(SWEEP_A) +e=$(SWEEP_E) +snr=$(SWEEP_SNR) \
-	  +frames=$(SWEEP_FRAMES) +first_seed=$(SWEEP_FIRST_SEED) +flags=$(SWEEP_FLAGS) \
-	  +rntis=$(SWEEP_RNTIS) +rnti=$(SWEEP_RNTI) $(SIM_ARGS) > $(SWEEP_LOG) 2>&1 || { tail -n 5 $(SWEEP_LOG); exit 1; }
-	@grep -q '^tb_core: PASS' $(SWEEP_LOG)
-	@grep '^sweep:' $(SWEEP_LOG)
-
-# Frames of a vector file from the model's encode command, decoded against
-# the file's transmitted RNTI alone or against VECTOR_TABLE (up to four
-# 4-digit hex RNTIs joined by commas). VECTOR_FRAMES limits the count.
-VECTORS       ?=
-VECTOR_FRAMES ?= -1
-VECTOR_TABLE  ?=
-VECTOR_LOG    ?= $(CORE_DIR)/vectors-$(notdir $(VECTORS)).log
-
-.PHONY: core-vectors
-
-core-vectors: $(CORE_BIN)
-	@[ -n "$(VECTORS)" ] && [ -f "$(VECTORS)" ] || { echo "core-vectors: VECTORS=<file> not found" >&2; exit 1; }
-	@$(CORE_BIN) +test=vectors $(CORE_RUN) +vectors=$(VECTORS) $(if $(VECTOR_TABLE),+rnti_table=$(VECTOR_TABLE)) \
-	  $(if $(filter -1,$(VECTOR_FRAMES)),,+frames=$(VECTOR_FRAMES)) $(SIM_ARGS) > $(VECTOR_LOG) 2>&1 || { tail -n 5 $(VECTOR_LOG); exit 1; }
-	@grep -q '^tb_core: PASS' $(VECTOR_LOG)
-	@grep '^vectors:' $(VECTOR_LOG)
