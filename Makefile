@@ -15,14 +15,9 @@ SHELL       := /bin/bash
 # Sources
 # ----------------------------------------------------------------------------
 
-# Builds with RTL, each listed in rtl/bng_<build>.f
 BUILDS    := ue scan
 FILE_LIST := rtl/bng_$(VARIANT).f
-SOURCES    = $(filter %.sv,$(shell sed 's://.*::' $(FILE_LIST) 2>/dev/null))
-
-# Until bng_top exists, every module in the file list is checked as a top
-MODULES = $(shell sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $(SOURCES))
-TOP    ?= $(if $(wildcard rtl/bng_top.sv),bng_top,$(MODULES))
+TOP       ?= bng_top
 
 CRC_GEN := rtl/gen/gen_crc_tables.py
 CRC_PKG := rtl/bng_crc_tables_pkg.sv
@@ -53,38 +48,32 @@ endif
 
 include model/model.mk
 
-.PHONY: lint lint-build elab elab-build test $(TESTS) tables model clean variant-check
+.PHONY: lint elab test $(TESTS) tables clean variant-check
 
 variant-check:
-	@[ -f $(FILE_LIST) ] || { echo "$(FILE_LIST) not found: the $(VARIANT) build has no RTL yet" >&2; exit 1; }
+	@[ -f $(FILE_LIST) ] || { echo "$(FILE_LIST) not found, VARIANT is ue or scan" >&2; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
 
 lint:
-	@for build in $(BUILDS); do $(MAKE) --no-print-directory lint-build VARIANT=$$build; done
-
-lint-build: variant-check
-	@for top in $(TOP); do \
-	  echo "lint: $(VARIANT) verilator -Wall, top $$top"; \
-	  verilator --lint-only -Wall --quiet --top-module $$top rtl/lint.vlt -f $(FILE_LIST); \
+	@for build in $(BUILDS); do \
+	  echo "lint: $$build verilator -Wall, top $(TOP)"; \
+	  verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/lint.vlt -f rtl/bng_$$build.f; \
+	  echo "lint: $$build slang -Wextra, top $(TOP)"; \
+	  slang -q -Wextra -Werror --top $(TOP) -f rtl/bng_$$build.f; \
 	done
-	@echo "lint: $(VARIANT) slang -Wextra, top $(TOP)"
-	@slang -q -Wextra -Werror $(addprefix --top ,$(TOP)) -f $(FILE_LIST)
 
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
 
 elab:
-	@for build in $(BUILDS); do $(MAKE) --no-print-directory elab-build VARIANT=$$build; done
-
-elab-build: variant-check
 	@mkdir -p $(BUILD)/elab
-	@for top in $(TOP); do \
-	  echo "elab: $(VARIANT) yosys, top $$top"; \
-	  TOP=$$top FILE_LIST=$(FILE_LIST) yosys -q -l $(BUILD)/elab/$(VARIANT)-$$top.log -c syn/elab.tcl; \
+	@for build in $(BUILDS); do \
+	  echo "elab: $$build yosys, top $(TOP)"; \
+	  TOP=$(TOP) FILE_LIST=rtl/bng_$$build.f yosys -q -l $(BUILD)/elab/$$build-$(TOP).log -c syn/elab.tcl; \
 	done
 
 # ----------------------------------------------------------------------------
@@ -100,7 +89,7 @@ TEST_ONE   = log=$(TEST_STATUS)/$$1.log; \
              echo "$$verdict $(SEED)" > $(TEST_STATUS)/$$1; \
              flock $(TEST_STATUS)/lock cat $$log
 
-test: variant-check
+test: variant-check model
 	@rm -rf $(TEST_STATUS) && mkdir -p $(TEST_STATUS)
 	@$(MAKE) --no-print-directory coverage-start
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -n 1 bash -c '$(TEST_ONE)' test
@@ -117,24 +106,26 @@ test: variant-check
 	touch $(TEST_STATUS)/done; \
 	[ $$fail -eq 0 ]
 
+# $(call check_generated,<file>,<generator command>) regenerates the file
+# under BUILD and fails when the committed one differs
+define check_generated
+@mkdir -p $(BUILD)/test
+@$(2) $(BUILD)/test/$(notdir $(1))
+@diff -u $(1) $(BUILD)/test/$(notdir $(1)) || { echo "$(1) is out of date, run make tables"; exit 1; }
+@echo "$(1) matches its generator"
+endef
+
 test-tables:
-	@mkdir -p $(BUILD)/test
-	@$(PYTHON) dv/py/check_tables.py 2>&1 | tee $(BUILD)/test/tables.log
-	@$(PYTHON) $(CRC_GEN) -o $(BUILD)/test/bng_crc_tables_pkg.sv
-	@diff -u $(CRC_PKG) $(BUILD)/test/bng_crc_tables_pkg.sv 2>&1 | tee -a $(BUILD)/test/tables.log || \
-	  { echo "$(CRC_PKG) is out of date, run make tables" | tee -a $(BUILD)/test/tables.log; exit 1; }
-	@echo "$(CRC_PKG) matches $(CRC_GEN)" | tee -a $(BUILD)/test/tables.log
+	@$(PYTHON) dv/py/check_tables.py
+	$(call check_generated,$(CRC_PKG),$(PYTHON) $(CRC_GEN) -o)
 
 # ----------------------------------------------------------------------------
-# Generated tables and reference model
+# Generated tables
 # ----------------------------------------------------------------------------
 
 tables:
 	$(PYTHON) $(CRC_GEN) -o $(CRC_PKG)
-
-model:
-	@[ -f model/Makefile ] || { echo "model: model/Makefile not found, the reference model is not in this tree yet" >&2; exit 1; }
-	$(MAKE) -C model
+	cd model && $(PYTHON) gen_tables.py bng_tables.c
 
 clean:
 	rm -rf -- $(BUILD)

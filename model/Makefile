@@ -10,6 +10,7 @@ OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
 HEADERS := bng_model.h bng_tables.h bng_dpi.h bng_occ.h bng_occ_scan.h
 
 all: bng_model $(BUILD)/libbng_model.so $(BUILD)/libbng_model.a
+	@:
 
 $(BUILD)/%.o: %.c $(HEADERS) | $(BUILD)
 	$(CC) $(CFLAGS) -fPIC -c $< -o $@
@@ -23,14 +24,10 @@ $(BUILD)/libbng_model.a: $(OBJECTS)
 bng_model: bng_main.c $(BUILD)/libbng_model.a $(HEADERS)
 	$(CC) $(CFLAGS) -o $@ bng_main.c $(BUILD)/libbng_model.a -lm
 
-# Regenerate the tables after a change to the generator
-tables:
-	python3 gen_tables.py bng_tables.c
-
 $(BUILD):
 	mkdir -p $@
 
 clean:
 	rm -rf $(BUILD) bng_model
 
-.PHONY: all tables clean
+.PHONY: all clean

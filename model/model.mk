@@ -1,74 +1,53 @@
 # ============================================================================
-# model.mk : reference model checks and statistics runs
+# model.mk : reference model build, checks and statistics runs
 # ============================================================================
 
-# Included by the top Makefile, paths from the repository root
-PYTHON ?= python3
-BUILD  ?= build
-
 MODEL_BIN   := model/bng_model
-MODEL_LOG   := $(BUILD)/test
 MODEL_STATS := $(BUILD)/model
 
 MODEL_TESTS := test-model-tables test-dpi test-chain test-noiseless test-scl test-peer test-far-model \
                test-bler-short
 TESTS       += $(MODEL_TESTS)
 
-.PHONY: model-build $(MODEL_TESTS) bler far stats-core latency-table
+.PHONY: model $(MODEL_TESTS) bler far stats-core latency-table
 
-model-build:
-	@$(MAKE) --no-print-directory -s -C model
+# Variables set on this command line must not reach the model's make
+model:
+	@$(MAKE) --no-print-directory -C model MAKEOVERRIDES=
 
 # ----------------------------------------------------------------------------
 # Checks in make test
 # ----------------------------------------------------------------------------
 
-test-model-tables: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) model/check_model_tables.py 2>&1 | tee $(MODEL_LOG)/model_tables.log
-	@$(PYTHON) model/gen_tables.py model/build/bng_tables.c
-	@diff -u model/bng_tables.c model/build/bng_tables.c 2>&1 | tee -a $(MODEL_LOG)/model_tables.log || \
-	  { echo "model/bng_tables.c is out of date, run make -C model tables" | tee -a $(MODEL_LOG)/model_tables.log; \
-	    exit 1; }
-	@echo "model/bng_tables.c matches model/gen_tables.py" | tee -a $(MODEL_LOG)/model_tables.log
+test-model-tables: model
+	@$(PYTHON) dv/py/check_tables.py --model model/bng_tables.c
+	$(call check_generated,model/bng_tables.c,$(PYTHON) model/gen_tables.py)
 
 # The rpath lets the testbench find the shared object without LD_LIBRARY_PATH
-test-dpi: model-build
-	@mkdir -p $(MODEL_LOG)
+test-dpi: model
 	@rm -rf model/build/smoke
-	@set -o pipefail; { \
-	  verilator --binary -Wall --quiet -Mdir model/build/smoke --top-module bng_dpi_smoke \
-	    dv/common/bng_dpi_pkg.sv model/test/bng_dpi_smoke.sv \
-	    -LDFLAGS "-L$(CURDIR)/model/build -lbng_model -Wl,-rpath,$(CURDIR)/model/build" -o bng_dpi_smoke && \
-	  model/build/smoke/bng_dpi_smoke; } 2>&1 | tee $(MODEL_LOG)/dpi.log
+	@verilator --binary -Wall --quiet -Mdir model/build/smoke --top-module bng_dpi_smoke \
+	  dv/common/bng_dpi_pkg.sv model/test/bng_dpi_smoke.sv \
+	  -LDFLAGS "-L$(CURDIR)/model/build -lbng_model -Wl,-rpath,$(CURDIR)/model/build" -o bng_dpi_smoke 2>&1
+	@model/build/smoke/bng_dpi_smoke 2>&1
 
-test-chain: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) dv/py/check_chain.py --model $(MODEL_BIN) 2>&1 | tee $(MODEL_LOG)/chain.log
+test-chain: model
+	@$(PYTHON) dv/py/check_chain.py --model $(MODEL_BIN) 2>&1
 
-test-noiseless: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) dv/py/check_chain.py --model $(MODEL_BIN) --noiseless 2>&1 | \
-	  tee $(MODEL_LOG)/noiseless.log
+test-noiseless: model
+	@$(PYTHON) dv/py/check_chain.py --model $(MODEL_BIN) --noiseless 2>&1
 
-test-scl: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) dv/py/check_scl.py --lib model/build/libbng_model.so --frames 8 2>&1 | \
-	  tee $(MODEL_LOG)/scl.log
+test-scl: model
+	@$(PYTHON) dv/py/check_scl.py --lib model/build/libbng_model.so --frames 8 2>&1
 
-test-peer: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) dv/py/peer_decode.py --model $(MODEL_BIN) 2>&1 | tee $(MODEL_LOG)/peer.log
+test-peer: model
+	@$(PYTHON) dv/py/peer_decode.py --model $(MODEL_BIN) 2>&1
 
-test-far-model: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames 20000 2>&1 | \
-	  tee $(MODEL_LOG)/far_model.log
+test-far-model: model
+	@$(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames 20000 2>&1
 
-test-bler-short: model-build
-	@mkdir -p $(MODEL_LOG)
-	@set -o pipefail; $(PYTHON) model/stats.py bler-short --model $(MODEL_BIN) 2>&1 | \
-	  tee $(MODEL_LOG)/bler_short.log
+test-bler-short: model
+	@$(PYTHON) model/stats.py bler-short --model $(MODEL_BIN) 2>&1
 
 # ----------------------------------------------------------------------------
 # Full statistics, outside make test
@@ -98,19 +77,19 @@ stats-core:
 	  { echo "the RTL column runs on the ue build, set VARIANT=ue or RTL_FRAMES=0" >&2; exit 1; }
 	@[ "$(STATS_RTL_FRAMES)" = 0 ] || $(MAKE) --no-print-directory $(STATS_CORE) BUILD=$(STATS_BUILD) COVERAGE=0
 
-bler: model-build
+bler: model
 	@$(MAKE) --no-print-directory stats-core STATS_RTL_FRAMES=$(RTL_FRAMES)
 	@mkdir -p $(MODEL_STATS)
-	@set -o pipefail; $(PYTHON) model/stats.py bler --model $(MODEL_BIN) --frames $(BLER_FRAMES) \
+	@$(PYTHON) model/stats.py bler --model $(MODEL_BIN) --frames $(BLER_FRAMES) \
 	  --jobs $(STATS_JOBS) $(call stats_rtl,$(RTL_FRAMES)) 2>&1 | tee $(MODEL_STATS)/bler.log
 
-far: model-build
+far: model
 	@$(MAKE) --no-print-directory stats-core STATS_RTL_FRAMES=$(RTL_FAR_FRAMES)
 	@mkdir -p $(MODEL_STATS)
-	@set -o pipefail; $(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames $(FAR_FRAMES) \
+	@$(PYTHON) model/stats.py far --model $(MODEL_BIN) --frames $(FAR_FRAMES) \
 	  --jobs $(STATS_JOBS) $(call stats_rtl,$(RTL_FAR_FRAMES)) 2>&1 | tee $(MODEL_STATS)/far.log
 
-latency-table: model-build
+latency-table: model
 	@$(MODEL_BIN) latency > doc/latency.rst
 	@echo "latency-table: doc/latency.rst written"
 
@@ -121,7 +100,7 @@ SCALE_CASES  := 40,2048,-12 140,512,-1.5 100,1024,-6
 
 .PHONY: scale-table
 
-scale-table: model-build
+scale-table: model
 	@echo "scale-table: A E Es/N0 scale fixed_errors double_errors, 3000 frames, seed 5"
 	@for case in $(SCALE_CASES); do \
 	  IFS=, read -r a e snr <<< "$$case"; \

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# check_tables.py : package constant tables against py3gpp
+# check_tables.py : package tables against py3gpp and the model
 # ============================================================================
 
 import argparse
@@ -13,6 +13,15 @@ CRC_BITS = 24
 CRC_POLY = 0x1B2B117
 CRC_CHECK_SIZES = (12, 13, 40, 64, 99, 100, 139, 140)
 CRC_CHECK_PAYLOADS = 4
+
+# Arrays of model/bng_tables.c and the package tables they must equal
+MODEL_ARRAYS = (
+    ("bng_reliability", "RELIABILITY_512"),
+    ("bng_subblock_pattern", "SUBBLOCK_PERM"),
+    ("bng_il_pattern", "IIL_PATTERN_MAX"),
+    ("bng_crc_xm", "CRC_XM"),
+    ("bng_crc_seed", "CRC_SEED"),
+)
 
 # ----------------------------------------------------------------------------
 # Package parsing
@@ -222,12 +231,40 @@ def check_crc(report, crc_encode, xm, seed):
                 "a bit-serial divider and nrCRCEncode '24C'")
 
 
+def check_model(report, path, tables):
+    with open(path, encoding="ascii") as source:
+        text = strip_comments(source.read())
+    for c_name, sv_name in MODEL_ARRAYS:
+        match = re.search(rf"\b{c_name}\[\d+\]\s*=\s*\{{(.*?)\}}\s*;", text, re.S)
+        if not match:
+            raise TableError(f"{path}: array {c_name} not found")
+        values = [int(item, 0) for item in match.group(1).split(",") if item.strip()]
+        report.line(sv_name, *report.compare(f"{sv_name} vs {c_name}", values, table(tables, sv_name)),
+                    f"{c_name} of {path}")
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Compare the package constant tables with py3gpp.")
+        description="Compare the package constant tables with py3gpp, or with the model's tables.")
     parser.add_argument("--tables", default="rtl/bng_tables_pkg.sv")
     parser.add_argument("--crc-tables", default="rtl/bng_crc_tables_pkg.sv")
+    parser.add_argument("--model", help="the model's table file, compared in place of py3gpp")
     args = parser.parse_args()
+
+    report = Report()
+    try:
+        tables = {**parse_package(args.tables), **parse_package(args.crc_tables)}
+        if args.model:
+            check_model(report, args.model, tables)
+            return verdict(report)
+        reliability = table(tables, "RELIABILITY_512")
+        subblock = table(tables, "SUBBLOCK_PERM")
+        iil = table(tables, "IIL_PATTERN_MAX")
+        xm = table(tables, "CRC_XM")
+        seed = table(tables, "CRC_SEED")
+    except (OSError, ValueError, TableError) as error:
+        print(f"check_tables: {error}")
+        return 1
 
     try:
         py3gpp_helper = importlib.import_module("py3gpp.helper")
@@ -237,23 +274,15 @@ def main():
         print(f"check_tables: cannot import py3gpp: {error}")
         return 1
 
-    try:
-        polar = parse_package(args.tables)
-        crc = parse_package(args.crc_tables)
-        reliability = table(polar, "RELIABILITY_512")
-        subblock = table(polar, "SUBBLOCK_PERM")
-        iil = table(polar, "IIL_PATTERN_MAX")
-        xm = table(crc, "CRC_XM")
-        seed = table(crc, "CRC_SEED")
-    except (OSError, TableError) as error:
-        print(f"check_tables: {error}")
-        return 1
-
-    report = Report()
     check_reliability(report, py3gpp_helper, reliability)
     check_subblock(report, rate_match, subblock)
     check_iil(report, py3gpp_helper, iil)
     check_crc(report, crc_encode, xm, seed)
+    return verdict(report)
+
+
+def verdict(report):
+    print(f"check_tables: {'FAIL' if report.failed else 'PASS'}")
     return 1 if report.failed else 0
 
 

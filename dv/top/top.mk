@@ -51,9 +51,6 @@ TOP_TB_SOURCES := \
 
 TOP_TB_HEADERS := $(wildcard $(TOP_DIR)/*.svh)
 
-# The occasion model is compiled here until the model library carries it
-OCC_C     := $(if $(shell grep -s bng_occ.c model/Makefile),,$(abspath model/bng_occ.c))
-
 TOP_RTL_LIST    ?= $(FILE_LIST)
 TOP_RTL_SOURCES  = $(filter %.sv,$(shell sed 's://.*::' $(TOP_RTL_LIST) 2>/dev/null))
 TOP_SCAN        := $(if $(filter scan,$(VARIANT)),1,0)
@@ -82,7 +79,7 @@ TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timin
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS -I$(abspath model) \
   -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
 
-.PHONY: test-top test-top-build lint-top top-model
+.PHONY: test-top test-top-build lint-top
 
 # ----------------------------------------------------------------------------
 # Build
@@ -96,16 +93,10 @@ $(TOP_REGS): sw/bng_regs.h
 	  sed -E "s/0x([0-9A-Fa-f]+)u/32'h\1/g; s/\b([0-9]+)u\b/32'd\1/g; \
 	          s/^([A-Z0-9_]+) (.*)$$/localparam int unsigned \1 = \2;/"; } > $@
 
-# The library is loaded at run time, so it is brought up to date before every
-# build without forcing one. Variables set on this command line must not
-# reach the model's make.
-top-model:
-	@$(MAKE) --no-print-directory -C model build/libbng_model.so MAKEOVERRIDES=
-
 $(TOP_SIM): $(TOP_REGS) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard $(TOP_RTL_LIST)) $(TOP_RTL_SOURCES) \
-            $(wildcard dv/formal/*.sv dv/formal/*.svh dv/formal/*.f) model/bng_occ.c model/bng_occ.h model/bng_occ_scan.c model/bng_occ_scan.h | top-model variant-check
+            $(wildcard dv/formal/*.sv dv/formal/*.svh dv/formal/*.f) model/bng_occ.h model/bng_occ_scan.h | model variant-check
 	@mkdir -p $(TOP_BUILD)
-	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) -f dv/formal/bng_fv.f $(TOP_TB_SOURCES) $(OCC_C) \
+	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) -f dv/formal/bng_fv.f $(TOP_TB_SOURCES) \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
 test-top-build: $(TOP_SIM)

@@ -109,7 +109,7 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make test-ratrec-cycles` | | rate-recovery cycles of every job against E/8 + 16 |
 | `make latency-table` | | writes `doc/latency.rst` from the model |
 | `make scale-table` | | frame errors of the model at nine quantization scales |
-| `make tables` | | writes `rtl/bng_crc_tables_pkg.sv` from `rtl/gen/gen_crc_tables.py` |
+| `make tables` | | writes `rtl/bng_crc_tables_pkg.sv` and `model/bng_tables.c` from their generators |
 | `make synth` | | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole build, or one unit with `TOP=<module>` |
 | `make sta TOP=<module>` | | OpenSTA again on the last netlist of `make synth TOP=<module>` |
 | `make ports TOP=<module>` | | input-to-output paths of the elaborated module |
