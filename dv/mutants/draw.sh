@@ -17,28 +17,9 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 unit=$1 default_test=$2 want_control=$3 want_data=$4 seed=$5
 shift 5
 
-# ----------------------------------------------------------------------------
-# Table header
-# ----------------------------------------------------------------------------
-
-if [[ ! -s $table ]]; then
-  cat > "$table" << 'EOF'
-# mutants.tsv : deliberate test bugs, applied only to copies of the tree
-#
-# Each row is a one-line fault planted on purpose to check that its test
-# fails. dv/mutants/run.sh applies a row to a copy under build/mutants/ and
-# never to rtl/. Rows come from dv/mutants/draw.sh and are not edited, except
-# that a survivor's note is filled in with "equivalent: eqy <module> [cut
-# <wires>]" once eqy proves it equivalent, or "waived: <reason>" (two at most),
-# or its test is replaced by the new test written to catch it, with the note
-# "new test: <what it checks>", or "open: <reason>" for a survivor that
-# still needs a test, which is reported as open without failing the run and
-# is listed in the README's known issues. A row's line number is updated when
-# its text has moved and is no longer unique in the file, and its file and
-# line when the line has moved, unchanged, into another file.
-# A row leaves only when it does not build or its line is gone.
-id	unit	kind	file	line	old	new	test	note
-EOF
+if [[ ! -f $table ]]; then
+  echo "draw: $table not found" >&2
+  exit 1
 fi
 
 existing() { awk -F'\t' -v unit="$unit" -v kind="$1" '$2 == unit && $3 == kind' "$table" | wc -l; }

@@ -69,19 +69,6 @@ MUTANT_TEST_bng_regs    := test-top
 MUTANT_TEST_bng_dma     := test-top
 MUTANT_TEST_bng_rntirec := test-crc-scan
 
-# A unit's rows run from the landing where its own tests first pass. Until
-# then they are reported as not yet run, with the reason in MUTANT_WHY_<unit>.
-MUTANT_RUN_bng_sc      := yes
-MUTANT_RUN_bng_list    := yes
-MUTANT_RUN_bng_crc     := yes
-MUTANT_RUN_bng_core    := yes
-MUTANT_RUN_bng_ingress := yes
-MUTANT_RUN_bng_ratrec  := yes
-MUTANT_RUN_bng_sched   := yes
-MUTANT_RUN_bng_regs    := yes
-MUTANT_RUN_bng_dma     := yes
-MUTANT_RUN_bng_rntirec := yes
-
 # Build step of each test, as a target inside a copy built with BUILD=build.
 # Jobs start in this order, the slowest build first.
 MUTANT_STEPS := test-top=test-top-build \
@@ -110,17 +97,9 @@ mutants:
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_SEED_RUN=$(SEED) MUTANT_STEPS="$(MUTANT_STEPS)" \
 	  MUTANT_MAIN_BUILD=$(BUILD) MUTANT_REUSE="$(MUTANT_REUSE)" MUTANT_BASE_FROM=$(MUTANT_BASE_FROM) \
-	  MUTANT_UNITS="$(MUTANT_UNITS)" \
-	  MUTANT_RUN_UNITS="$(foreach unit,$(MUTANT_UNITS),$(if $(filter yes,$(MUTANT_RUN_$(unit))),$(unit)))" \
 	  dv/mutants/run.sh $(MUTANT_IDS)
 
-# Draws only the rows a unit is missing, so a second draw adds nothing. A
-# unit without RTL is left for a later draw.
+# Draws only the rows a unit is missing, so a second draw adds nothing
 mutants-draw:
-	@$(foreach unit,$(MUTANT_UNITS), \
-	  if [ -f $(firstword $(subst =, ,$(firstword $(MUTANT_FILES_$(unit))))) ]; then \
-	    MUTANT_TABLE=$(MUTANT_TABLE) dv/mutants/draw.sh $(unit) $(MUTANT_TEST_$(unit)) \
-	      $(MUTANT_SHARE_$(unit)) $(MUTANT_SEED) $(MUTANT_FILES_$(unit)); \
-	  else \
-	    echo "draw: $(unit) has no RTL yet, its rows are left for a later draw"; \
-	  fi;)
+	@$(foreach unit,$(MUTANT_UNITS),MUTANT_TABLE=$(MUTANT_TABLE) dv/mutants/draw.sh $(unit) $(MUTANT_TEST_$(unit)) \
+	  $(MUTANT_SHARE_$(unit)) $(MUTANT_SEED) $(MUTANT_FILES_$(unit));)

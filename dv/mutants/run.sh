@@ -285,18 +285,13 @@ if ((waivers > 2)); then
   errors=$((errors + 1))
 fi
 
-# Rows to run, and rows of units whose tests have not passed yet
-run_units=" ${MUTANT_RUN_UNITS:-} "
+# Rows to run
 selected=" $* "
 to_run=()
-waiting=()
-while IFS=$'\t' read -r id unit _; do
+while IFS=$'\t' read -r id _; do
   [[ $id =~ ^M[0-9]+$ ]] || continue
-  [[ -z ${*} || $selected == *" $id "* ]] || continue
-  if [[ $run_units == *" $unit "* ]]; then
+  if [[ -z ${*} || $selected == *" $id "* ]]; then
     to_run+=("$id")
-  else
-    waiting+=("$id")
   fi
 done < "$table"
 
@@ -315,7 +310,7 @@ rm -f "$out"/*.result
 rsync -a --delete --exclude=/.git --exclude=/build --exclude=/model/build --exclude=/model/bng_model \
   ./ "$snapshot/"
 
-echo "mutants: ${#to_run[@]} to run, ${#waiting[@]} not yet run, $jobs at a time, seed $seed, copies in $out"
+echo "mutants: ${#to_run[@]} to run, $jobs at a time, seed $seed, copies in $out"
 
 # Rows with an equivalence proof first, because the proof is the longest
 # job, then the unmutated copies unless make test stands in for them, then
@@ -380,24 +375,6 @@ done
 
 while IFS=$'\t' read -r id unit kind file line old new test note; do
   [[ $id =~ ^M[0-9]+$ ]] || continue
-  if [[ " ${waiting[*]} " == *" $id "* ]]; then
-    state="line at $line"
-    if [[ ! -f $file ]]; then
-      state="file gone"
-    else
-      at=$(find_line "$file" "$line" "$old")
-      if [[ -z $at ]]; then
-        state="line gone"
-      elif [[ $at != "$line" ]]; then
-        state="line moved to $at"
-      fi
-    fi
-    why_variable=MUTANT_WHY_$unit
-    why=${!why_variable:-"the unit's tests have not passed"}
-    printf "$line_format" "$id" "$unit" "$file:$line" "not yet run" "$why ($state)"
-    tally "not yet run"
-    continue
-  fi
   [[ " ${to_run[*]} " == *" $id "* ]] || continue
 
   result=$out/$id.result
@@ -417,15 +394,8 @@ while IFS=$'\t' read -r id unit kind file line old new test note; do
   esac
 done < "$table"
 
-# Units with no rows yet
-for unit in ${MUTANT_UNITS:-}; do
-  if ! awk -F'\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$table"; then
-    printf "$line_format" - "$unit" - "not drawn" "the unit has no RTL yet"
-  fi
-done
-
 summary=""
-for status in killed equivalent SURVIVED waived open "not yet run" "does not build" "line gone" "timed out" "not applied" \
+for status in killed equivalent SURVIVED waived open "does not build" "line gone" "timed out" "not applied" \
   "no build step" "no result"; do
   if ((${count[$status]:-0} > 0)); then
     summary+="${summary:+, }${count[$status]} $status"
