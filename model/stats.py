@@ -55,6 +55,26 @@ def run(model, args):
     return rows
 
 
+def model_runs(model, tasks, jobs, first):
+    """Five counts from column first of each run's last row, summed per key, and the wall time."""
+    start = time.time()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda task: (task[0], run(model, task[1])[-1]), tasks))
+    totals = {}
+    for key, row in results:
+        entry = totals.setdefault(key, [0] * 5)
+        for i in range(5):
+            entry[i] += int(row[first + i])
+    return totals, time.time() - start
+
+
+def print_times(command, runs, jobs, elapsed, rtl):
+    print(f"{command}: models, {runs} runs on {jobs} workers in {elapsed:.1f} s")
+    if rtl:
+        frames = sum(entry[0] for entry in rtl[0].values())
+        print(f"{command}: RTL, {frames} frames on {jobs} processes in {rtl[1]:.1f} s, {frames / rtl[1]:.1f} frames/s")
+
+
 def chunks(frames, parts):
     size = math.ceil(frames / parts)
     return [(first, min(size, frames - first)) for first in range(0, frames, size)]
@@ -243,16 +263,7 @@ def bler(model, cases, frames, seed, jobs, limit_gap, rtl=None):
                                           ("frame_errors", "false_detections"), [])
                 points.append(((a, e, snr), subset, check))
 
-    start = time.time()
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda task: (task[0], run(model, task[1])[-1]), tasks))
-    elapsed = time.time() - start
-
-    totals = {}
-    for key, row in results:
-        entry = totals.setdefault(key, [0, 0, 0, 0, 0])
-        for i in range(5):
-            entry[i] += int(row[1 + i])
+    totals, elapsed = model_runs(model, tasks, jobs, 1)
 
     if rtl:
         rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs, "", points)
@@ -306,11 +317,7 @@ def bler(model, cases, frames, seed, jobs, limit_gap, rtl=None):
             rtl_gap_text = f"  {decibels(gaps.get('RTL'), 7)}" if rtl else ""
             print(f"bler: {a:<4} {e:<5}{rtl_snr_text}  {decibels(fixed_snr, 8)}  {decibels(double_snr, 9)}"
                   f"{rtl_gap_text}  {decibels(gaps.get('fixed'), 9)}  {verdict}")
-    print(f"bler: models, {len(tasks)} runs on {jobs} workers in {elapsed:.1f} s")
-    if rtl:
-        rtl_frames = sum(entry[0] for entry in rtl_totals.values())
-        print(f"bler: RTL, {rtl_frames} frames on {jobs} processes in {rtl_elapsed:.1f} s, "
-              f"{rtl_frames / rtl_elapsed:.1f} frames/s")
+    print_times("bler", len(tasks), jobs, elapsed, rtl and (rtl_totals, rtl_elapsed))
     return failures, totals
 
 
@@ -351,16 +358,7 @@ def far(model, frames, seed, jobs, rtl=None):
                                       ("false_detections", "early_terminations"), ["--rnti", FAR_RNTIS])
             points.append(((a, e), [*subset, "--noise-only", "--rnti", FAR_RNTIS.split(",")[0]], check))
 
-    start = time.time()
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda task: (task[0], run(model, task[1])[-1]), tasks))
-    elapsed = time.time() - start
-
-    totals = {}
-    for key, row in results:
-        entry = totals.setdefault(key, [0, 0, 0, 0, 0])
-        for i in range(5):
-            entry[i] += int(row[i])
+    totals, elapsed = model_runs(model, tasks, jobs, 0)
 
     if rtl:
         rtl_totals, rtl_elapsed = rtl_runs(model, rtl.core, rtl.seed, rtl.work, jobs,
@@ -384,11 +382,7 @@ def far(model, frames, seed, jobs, rtl=None):
         failures += not passed
         print(f"far: {a:<4} {e:<5}{rtl_text}  {count:7d}  {fixed_det:9d}  {double_det:10d}  {fixed_early:11d}"
               f"  {double_early:12d}  {'pass' if passed else 'FAIL'}")
-    print(f"far: models, {len(tasks)} runs on {jobs} workers in {elapsed:.1f} s")
-    if rtl:
-        rtl_frames = sum(entry[0] for entry in rtl_totals.values())
-        print(f"far: RTL, {rtl_frames} frames on {jobs} processes in {rtl_elapsed:.1f} s, "
-              f"{rtl_frames / rtl_elapsed:.1f} frames/s")
+    print_times("far", len(tasks), jobs, elapsed, rtl and (rtl_totals, rtl_elapsed))
     return failures
 
 

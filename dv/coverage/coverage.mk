@@ -91,7 +91,7 @@ coverage:
 	@verilator_coverage --write $(COV_MERGED) $(COV_DATA)/*.dat
 	@rm -rf $(COV_BUILD)/annotated
 	@verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
+	@echo "coverage: uncovered lines and branches are marked in $(COV_BUILD)/annotated"
 	@$(PYTHON) $(COV_REPORT) --data $(COV_MERGED) --exclusions $(COV_EXCLUDE) --min $(COV_MIN) \
 	  --checkers "$(COV_CHECKERS)" --plan $(COV_PLAN) \
-	  --file-lists "$(foreach build,$(BUILDS),rtl/bng_$(build).f)" \
-	  --uncovered $(COV_BUILD)/uncovered.txt | tee $(COV_BUILD)/report.txt
+	  --file-lists "$(foreach build,$(BUILDS),rtl/bng_$(build).f)" | tee $(COV_BUILD)/report.txt

@@ -155,7 +155,6 @@ def main():
     parser.add_argument("--checkers", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--file-lists", required=True)
-    parser.add_argument("--uncovered", required=True)
     args = parser.parse_args()
 
     points = merge_instances(read_points(args.data))
@@ -194,7 +193,6 @@ def main():
 
     print(f"{'File':34} {'Lines':>19} {'Branches':>19}")
     totals = [0, 0, 0, 0]
-    uncovered = []
     below = []
     for file in sorted(files):
         lines = files[file]["lines"]
@@ -208,12 +206,6 @@ def main():
             below.append(file)
         print(f"{file:34} {counts[0]:5}/{counts[1]:<5} {percent(*counts[:2]):5.1f}% "
               f"{counts[2]:5}/{counts[3]:<5} {percent(*counts[2:]):5.1f}% {state}".rstrip())
-        source = open(file).read().splitlines()
-        for line in sorted(l for l, c in lines.items() if not c):
-            uncovered.append(f"{file}:{line}: line   {source[line - 1].strip()}")
-        for branch in sorted((b for b in branches if not b.count), key=lambda b: (b.line, b.column)):
-            uncovered.append(f"{file}:{branch.line}: {branch.comment:6} "
-                             f"{source[branch.line - 1].strip()}")
     line_rate = percent(*totals[:2])
     branch_rate = percent(*totals[2:])
     print(f"{'Total':34} {totals[0]:5}/{totals[1]:<5} {line_rate:5.1f}% "
@@ -223,8 +215,6 @@ def main():
     print(f"Excluded: {len(excluded)} points in {len(regions)} regions of {args.exclusions}")
     for line in stale:
         print(f"coverage: {line}")
-    with open(args.uncovered, "w") as out:
-        out.write("\n".join(uncovered) + "\n")
 
     # Cover points of the checkers and of the RTL, hit in any instance
     expected = []

@@ -80,13 +80,16 @@ def bit_selection(d, e, n, mode):
 # Reference chain
 # ----------------------------------------------------------------------------
 
+def crc_block(payload, rnti):
+    block = py3gpp.nrCRCEncode(np.concatenate([np.ones(24, dtype=int), payload]), "24C", mask=rnti)
+    return block[24:, 0].astype(int)
+
+
 def reference(a, e, rnti, payload):
     k = a + 24
     n = mother_length(k, e)
     mode = rate_mode(k, e, n)
-
-    block = py3gpp.nrCRCEncode(np.concatenate([np.ones(24, dtype=int), payload]), "24C", mask=rnti)
-    block = block[24:, 0].astype(int)
+    block = crc_block(payload, rnti)
 
     frozen, info = info_set(k, e, n, mode)
     original = encode_module.generate_5g_ranking

@@ -25,11 +25,6 @@ CASES = ((40, 512, -4.5), (40, 1024, -7.5), (100, 1024, -5.0))
 AGREEMENT_MIN = 0.90
 
 
-def transmitted_block(a, rnti, payload):
-    block = py3gpp.nrCRCEncode(np.concatenate([np.ones(24, dtype=int), payload]), "24C", mask=rnti)
-    return block[24:, 0].astype(int)
-
-
 def read_dump(path):
     correct = []
     with open(path) as handle:
@@ -57,7 +52,7 @@ def run_case(model, folder, a, e, snr, frames, seed):
     for (payload, _, llr), scl in zip(vectors, model_ok):
         channel = recover_module.nrRateRecoverPolar(np.array(llr), k, 512, discardRepetition=False)
         decoded = py3gpp.nrPolarDecode(channel, k, e, 8, nmax=9, iil=True)
-        sc = int(np.array_equal(decoded, transmitted_block(a, header["rnti"], payload)))
+        sc = int(np.array_equal(decoded, check_chain.crc_block(payload, header["rnti"])))
         key = {(1, 1): "both right", (0, 0): "both wrong", (1, 0): "SC only", (0, 1): "SCL only"}[(sc, scl)]
         counts[key] += 1
     return counts
