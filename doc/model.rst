@@ -334,7 +334,8 @@ fixed-point CA-SCL decoder         own lines of ``dv/py/check_scl.py`` from the 
 
 The reliability sequence, sub-block pattern and input-bit interleaver pattern
 of the model are written by ``model/gen_tables.py`` from py3gpp, and the CRC
-tables by the same script from the generator polynomial. The chain check
+tables by the same script with the functions that write the RTL CRC package
+(``rtl/gen/gen_crc_tables.py``). The chain check
 therefore does not test these three tables independently of py3gpp.
 test-model-tables compares them with the hand-written RTL packages.
 

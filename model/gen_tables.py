@@ -6,23 +6,23 @@
 
 The reliability sequence, the sub-block pattern and the input-bit interleaver
 pattern are taken from py3gpp (TS 38.212, tables 5.3.1.2-1, 5.4.1.1-1 and
-5.3.1.1-1). The CRC24C remainders are computed here from the generator
-polynomial of TS 38.212, section 5.1.
+5.3.1.1-1). The CRC24C tables are those of the RTL package generator.
 """
 
+import importlib
+import os
 import sys
 
 import numpy as np
 from py3gpp import helper
-import importlib
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "rtl", "gen"))
+import gen_crc_tables  # noqa: E402
 
 rate_match_module = importlib.import_module("py3gpp.nrRateMatchPolar")
 
 N_MAX = 512
 K_IL_MAX = 164
-A_MAX = 140
-XM_MAX = 187
-CRC24C = (1 << 24) | 0xB2B117
 
 
 def reliability_below(n_max):
@@ -40,14 +40,6 @@ def subblock_pattern():
     return [int(v) for v in rate_match_module.subblock_interleaving(np.arange(32))]
 
 
-def x_power_mod(m):
-    value = 1 << m
-    for bit in range(m, 23, -1):
-        if value >> bit & 1:
-            value ^= CRC24C << (bit - 24)
-    return value
-
-
 def emit(name, ctype, values, per_line=12):
     lines = [f"const {ctype} {name}[{len(values)}] = {{"]
     for start in range(0, len(values), per_line):
@@ -59,13 +51,8 @@ def emit(name, ctype, values, per_line=12):
 
 def main():
     out = sys.argv[1] if len(sys.argv) > 1 else "bng_tables.c"
-    xm = [x_power_mod(m) for m in range(XM_MAX + 1)]
-    seeds = []
-    for a in range(A_MAX + 1):
-        seed = 0
-        for m in range(a + 24, a + 48):
-            seed ^= xm[m] if m <= XM_MAX else x_power_mod(m)
-        seeds.append(seed)
+    xm = gen_crc_tables.xm_table()
+    seeds = gen_crc_tables.seed_table(xm)
 
     text = [
         "// " + "=" * 76,
