@@ -93,16 +93,12 @@ test: variant-check model
 	@rm -rf $(TEST_STATUS) && mkdir -p $(TEST_STATUS)
 	@$(MAKE) --no-print-directory coverage-start
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -n 1 bash -c '$(TEST_ONE)' test
-	@pass=0; fail=0; failed=""; \
+	@failed=""; \
 	for test in $(TESTS); do \
-	  read -r verdict seed 2>/dev/null < $(TEST_STATUS)/$$test || verdict=none; \
-	  if [ $$verdict = pass ]; then \
-	    pass=$$((pass + 1)); \
-	  else \
-	    fail=$$((fail + 1)); failed="$$failed $$test"; \
-	  fi; \
+	  read -r verdict seed 2>/dev/null < $(TEST_STATUS)/$$test && [ $$verdict = pass ] || failed="$$failed $$test"; \
 	done; \
-	echo "test: $$pass passed, $$fail failed$${failed:+:}$$failed"; \
+	fail=$$(wc -w <<< "$$failed"); \
+	echo "test: $$(($(words $(TESTS)) - fail)) passed, $$fail failed$${failed:+:}$$failed"; \
 	touch $(TEST_STATUS)/done; \
 	[ $$fail -eq 0 ]
 
@@ -144,15 +140,10 @@ include dv/mutants/mutants.mk
 include syn/synth.mk
 include dv/formal/formal.mk
 
-# Coverage is built into every testbench model of make test, and its runs
-# write the data that make coverage merges, so no model is built twice. The
-# mutant copies build the same instrumented models. Each copy then takes
-# every C++ file its line leaves unchanged from ccache and spends most of
-# its time in Verilator and in the few files it recompiles, while its test
-# stops at the first failure. Plain copies would run their tests about 1.7
-# times faster (tb_core), but would need a second, plain build of every
-# model in CI to hit the cache, which costs far more than the mutants' runs
-# lose.
+# Every testbench model of make test is built with coverage, and the mutant
+# copies build the same models, so they take every C++ file their line leaves
+# unchanged from ccache. A plain build of every model would cost CI far more
+# than the 1.7 times slower runs of the instrumented ones.
 include dv/coverage/coverage.mk
 
 TESTS += test-core test-crc-lag test-crc-scan test-list-sort test-ratrec test-ratrec-cycles test-sched-scan test-top
