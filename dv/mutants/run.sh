@@ -294,6 +294,10 @@ while IFS=$'\t' read -r id _; do
     to_run+=("$id")
   fi
 done < "$table"
+if ((${#to_run[@]} < $#)); then
+  echo "mutants: of the ids $*, only ${to_run[*]:-none} are rows of $table" >&2
+  exit 1
+fi
 
 tests=$(for id in "${to_run[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table"; done | sort -u)
 
