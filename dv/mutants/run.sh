@@ -11,13 +11,13 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
-out=${MUTANT_BUILD:-build/mutants}
-jobs=${MUTANT_JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-900}
-seed=${MUTANT_SEED_RUN:-7}
+table=$MUTANT_TABLE
+out=$MUTANT_BUILD
+jobs=$MUTANT_JOBS
+limit=$MUTANT_TIMEOUT
+seed=$MUTANT_SEED_RUN
 snapshot=$out/snapshot
-main_build=${MUTANT_MAIN_BUILD:-build}
+main_build=$MUTANT_MAIN_BUILD
 eqy_jobs=${MUTANT_EQY_JOBS:-$jobs}
 
 # Results of make test on this tree and seed, used in place of the
