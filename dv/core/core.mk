@@ -1,5 +1,5 @@
 # ============================================================================
-# core.mk : shared bench rules, tb_core build, tests and cycle table
+# core.mk : shared bench rules, tb_core build, tests and runs
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -100,3 +100,44 @@ core-cycles: $(CORE_BIN)
 	@$(CORE_BIN) +test=cycles $(CORE_RUN) $(SIM_ARGS) > $(CORE_DIR)/cycles.log 2>&1 || { tail -n 5 $(CORE_DIR)/cycles.log; exit 1; }
 	@grep -q '^tb_core: PASS' $(CORE_DIR)/cycles.log
 	@sed -n 's/^core-cycles: //p' $(CORE_DIR)/cycles.log
+
+# ----------------------------------------------------------------------------
+# RTL runs of model jobs and vector files
+# ----------------------------------------------------------------------------
+
+# $(call core_run,<plusargs>,<log>,<prefix>) runs tb_core and prints its
+# result lines, which start with the prefix
+core_run = $(CORE_BIN) $(1) $(CORE_RUN) $(SIM_ARGS) > $(2) 2>&1 || { tail -n 5 $(2); exit 1; }; \
+           grep -q '^tb_core: PASS' $(2); grep '^$(3):' $(2)
+
+# Frame f is the model job of seed SWEEP_FIRST_SEED + f. SWEEP_RNTIS=four
+# loads four distinct valid RNTIs, as the false-alarm run needs, and
+# SWEEP_RNTI fixes the transmitted RNTI (a negative value draws one per frame).
+SWEEP_A          ?= 40
+SWEEP_E          ?= 1024
+SWEEP_SNR        ?= 0.0
+SWEEP_FRAMES     ?= 100
+SWEEP_FIRST_SEED ?= 1
+SWEEP_FLAGS      ?= 0
+SWEEP_RNTIS      ?= one
+SWEEP_RNTI       ?= -1
+SWEEP_LOG        ?= $(CORE_DIR)/sweep-$(SWEEP_A)-$(SWEEP_E)-$(SWEEP_SNR)-$(SWEEP_FLAGS).log
+
+# Frames of a vector file from the model's encode command, decoded against
+# the file's transmitted RNTI alone or against VECTOR_TABLE (up to four
+# 4-digit hex RNTIs joined by commas). VECTOR_FRAMES limits the count.
+VECTORS       ?=
+VECTOR_FRAMES ?= -1
+VECTOR_TABLE  ?=
+VECTOR_LOG    ?= $(CORE_DIR)/vectors-$(notdir $(VECTORS)).log
+
+.PHONY: core-sweep core-vectors
+
+core-sweep: $(CORE_BIN)
+	@$(call core_run,+test=sweep +a=$(SWEEP_A) +e=$(SWEEP_E) +snr=$(SWEEP_SNR) +frames=$(SWEEP_FRAMES) \
+	  +first_seed=$(SWEEP_FIRST_SEED) +flags=$(SWEEP_FLAGS) +rntis=$(SWEEP_RNTIS) +rnti=$(SWEEP_RNTI),$(SWEEP_LOG),sweep)
+
+core-vectors: $(CORE_BIN)
+	@[ -n "$(VECTORS)" ] && [ -f "$(VECTORS)" ] || { echo "core-vectors: VECTORS=<file> not found" >&2; exit 1; }
+	@$(call core_run,+test=vectors +vectors=$(VECTORS) $(if $(VECTOR_TABLE),+rnti_table=$(VECTOR_TABLE)) \
+	  $(if $(filter -1,$(VECTOR_FRAMES)),,+frames=$(VECTOR_FRAMES)),$(VECTOR_LOG),vectors)
