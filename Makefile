@@ -151,6 +151,7 @@ include dv/sched/sched.mk
 include dv/top/top.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include dv/gls/gls.mk
 include dv/formal/formal.mk
 
 # Coverage is built into every testbench model of make test, and its runs

@@ -33,9 +33,14 @@ module bng_top_tb #(
   // Block
   // ==========================================================================
 
+`ifdef BNG_GLS
+  // The synthesized netlist is the ue build and has no parameters
+  bng_top dut (
+`else
   bng_top #(
       .Build(ScanBuild ? BUILD_SCAN : BUILD_UE)
   ) dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .s_axis_tvalid_i(sif.tvalid),
