@@ -14,11 +14,13 @@ GLS_NETLIST  ?= $(BUILD)/synth/ue/bng_top/bng_top.v
 GLS_PACKAGES := $(filter %_pkg.sv,$(shell sed 's://.*::' rtl/bng_ue.f))
 GLS_RTL      ?= $(GLS_PACKAGES)
 GLS_CELLS    := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
-GLS_MACRO    := dv/gls/fakeram7_2048x39.sv
+GLS_MACRO    ?= dv/gls/fakeram7_2048x39.sv
 
-# Top-level test run on the netlist, and its seed
+# Top-level test run on the netlist, its seed and further plusargs.
+# SIM_ARGS is not passed, because it names a coverage data file for every run.
 GLS_TEST     ?= single
 GLS_SEED     ?= $(SEED)
+GLS_ARGS     ?=
 
 # Memory of one netlist cell in the Icarus and Verilator builds, measured
 # on bng_sc_leaf. A build that the memory available cannot hold is not
@@ -38,9 +40,9 @@ GLS_VERILATOR_FLAGS = --binary -j 2 $(VERILATOR_GROUPS) --timing --assert --time
 
 # $(call gls_memory,<target>,<KB per cell>)
 gls_memory = cells=$$(cat $(GLS_NETLIST) | grep -cE '^ +[A-Za-z0-9]+_ASAP7_75t_R ' || true); \
-  need=$$((cells * $(2) / 1048576 + 1)); \
-  free=$$(awk '/^MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
-  echo "$(1): $$cells cells, about $$need GB to build, $$free GB available"; \
+  need=$$((cells * $(2) / 1024)); \
+  free=$$(awk '/^MemAvailable/ { print int($$2 / 1024) }' /proc/meminfo); \
+  echo "$(1): $$cells cells, about $$need MB to build, $$free MB available"; \
   [ $$cells -gt 0 ] || { echo "$(1): no ASAP7 cells in $(GLS_NETLIST)" >&2; exit 1; }; \
   [ $$need -lt $$free ] || { echo "$(1): not enough memory, the build is not started" >&2; exit 1; }
 
@@ -88,6 +90,6 @@ $(GLS_SIM): $(TOP_REGS) $(GLS_TB) $(TOP_TB_HEADERS) $(GLS_NETLIST) $(GLS_RTL) $(
 gls-test: gls-check $(GLS_SIM)
 	@log=$(GLS_OUT)/$(GLS_TEST).log; \
 	  /usr/bin/time -f "gls-test: ran in %e s, %M KB" $(GLS_SIM) +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) \
-	    +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2 $(SIM_ARGS) > $$log 2>&1 || true; \
+	    +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2 $(GLS_ARGS) > $$log 2>&1 || true; \
 	  grep -E '^(TEST|WAIT)|ERROR|Assertion|%Error|gls-test' $$log | head -n 20; \
 	  grep -q "^TEST $(GLS_TEST) PASS" $$log
