@@ -1141,3 +1141,105 @@ layouts of four threads each ran beside it. make formal took 522 s with four
 proofs side by side, and make mutants 12.7 minutes. The time on 2 processors
 was not measured. Most of the time goes to the two top-level builds and to
 the rebuild of the top level in each top-level mutant copy.
+
+9. Gate-Level Checks
+====================
+
+make gls checks the netlist that make synth writes for the whole ue build
+(``build/synth/ue/bng_top/bng_top.v``, or the file named by ``GLS_NETLIST``).
+The netlist is simulated with the platform's ASAP7 cell models (RVT, typical
+corner), which give each cell's function as gates and user-defined primitives
+with zero delay. The CCE store macros are simulated with
+``dv/gls/fakeram7_2048x39.sv``, because the platform's fakeram model ORs the
+write data into the stored word and does not parse in Icarus. The target runs
+outside CI. A missing netlist, tool or cell model, a compile error, a check
+that fails or a run that prints no PASS line fails it.
+
+9.1 Reset from X
+----------------
+
+make gls-reset runs ``dv/gls/bng_gls_tb.sv`` on the netlist in Icarus. Every
+flop and RAM word starts at X, with no initial value. Every input is held at a
+constant value: the stream and APB are idle, AWREADY and WREADY are high and
+no write response arrives. The clock runs for 4 cycles with rst_ni high,
+rst_ni is then held low for 8 cycles, and the clock runs for 100 cycles after
+it rises. rst_ni is the block's only reset.
+
+At every falling clock edge from the first one after rst_ni falls, every bit
+of the 18 outputs (240 bits) must be 0 or 1. While rst_ni is low, every output
+must also hold its reset value from Bingen-SCL Interface, section 2.
+The control outputs are s_axis_tready_o, pready_o, pslverr_o,
+m_axi_awvalid_o, m_axi_wvalid_o, m_axi_wlast_o, m_axi_bready_o and irq_o. The
+data outputs (prdata_o, the AW fields, m_axi_wdata_o and m_axi_wstrb_o) have
+reset values too, so no output is allowed to be X.
+
+9.2 Top-Level Test on the Netlist
+---------------------------------
+
+make gls-test builds the top-level testbench of section 3 in Verilator with
+the netlist in place of the RTL of bng_top, and runs test single
+(``GLS_TEST`` names another). It decodes four jobs and checks the one
+detection record, payload included, against the model. The define BNG_GLS
+drops the Build parameter from the instance, because the netlist has none.
+The property checkers of ``dv/formal/bng_fv.f`` and the cover points of
+``dv/coverage/bng_cover_bind.sv`` are bound into RTL modules and read their
+internal signals, so they are left out. The testbench's own assertions on the
+ports stay in, and the testbench makes no other hierarchical reference.
+Verilator compiles the cell models, primitives included, and ignores their
+specify blocks. It simulates two states, so the flops start at random values.
+
+``GLS_RTL`` adds RTL sources to the build, so that the netlist of a unit can
+run inside the RTL of the rest of the block. This works only for a unit that
+bng_top instantiates without parameters (bng_ingress, bng_ratrec and
+bng_reset_sync), because a unit's netlist has none.
+
+Before each build the target counts the netlist's cells and estimates the
+memory from the figures per cell measured on bng_sc_leaf (``GLS_ICARUS_KB``
+and ``GLS_VERILATOR_KB``). A build that the memory available cannot hold is
+not started, and the target fails. The estimate is made once, before the
+build, so memory that other jobs take while it runs is not guarded.
+
+9.3 Results
+-----------
+
+The table below gives the runs of make gls on the netlist of the whole ue
+build (1,454,163 cells and 4 fakeram macros) that make synth wrote from
+commit 58fb589, whose RTL is unchanged in this tree, and the runs that stand
+in for the top-level test on that netlist. Edited and partial runs were made
+with the variables named. Times are wall-clock on this machine while other
+jobs shared it.
+
+==================================  =============================================
+Run                                 Result
+==================================  =============================================
+make gls-reset, whole netlist       PASS, every output bit known at 109 falling
+                                    edges and every reset value held at the 8
+                                    with rst_ni low, compile 266 s and 15.0 GB,
+                                    simulation 249 s and 5.5 GB
+make gls-reset, whole netlist with  not finished. The compile was stopped at
+RESETN and SETN of the 1,164 flops  14.2 GB when the memory available on the
+of bng_regs tied high (an edited    machine fell below 0.7 GB, and was not
+copy named by GLS_NETLIST)          repeated
+make gls-test, whole netlist        not run, the target estimated 32,661 MB
+                                    against 18,913 MB available and refused
+                                    the build
+make gls-test, bng_ingress netlist  PASS at cycle 1,173 as on the RTL, build
+(1,186 cells) in the RTL of the     641 s and 0.66 GB, run 0.5 s
+rest (GLS_NETLIST and GLS_RTL)
+the same, GLS_MACRO naming the      FAIL, the detection record differs from the
+platform's fakeram model            model
+make gls-test, bng_ingress and      FAIL, the occasion writes no end record
+bng_ratrec netlists (40,432 cells)  within 52,000 cycles of GO, build 1,042 s
+in the RTL of the rest              and 1.4 GB, run 78 s (known issue)
+==================================  =============================================
+
+The memory figures per cell were measured by hand on the netlist of
+make synth TOP=bng_sc_leaf (128,405 cells), with iverilog as the target runs
+it and with verilator --cc and the target's warning and X options. The Icarus
+compile took 46 s and 1.35 GB, 10.5 KB a cell. Verilator took 645 s and
+2.96 GB to translate the netlist to C++ (141 MB in 198 files), 23 KB a cell,
+before any C++ was compiled. Its time grew faster than the cell count, from
+about 10 s for bng_regs (6,895 cells). At these rates the whole netlist would
+need about 33 GB, more than the machine's 23 GB, and its translation alone
+would take over two hours, so the top-level test has not run on the whole
+netlist.
