@@ -1243,3 +1243,12 @@ about 10 s for bng_regs (6,895 cells). At these rates the whole netlist would
 need about 33 GB, more than the machine's 23 GB, and its translation alone
 would take over two hours, so the top-level test has not run on the whole
 netlist.
+
+To find where the run with the bng_ratrec netlist goes wrong, the netlist was
+also run beside the RTL of bng_ratrec in the same test, through a bind kept
+out of the tree that fed both the same inputs and compared their outputs
+every cycle. The two agree until cycle 588, where the RTL finishes its first
+job and the netlist does not: its job_ready_o stays low and load_done_o never
+rises. The result was the same with all flops starting at 0 and with two
+random seeds, so it does not come from the flops' initial values. Whether the
+netlist, a cell model or the simulator is at fault has not been found.
