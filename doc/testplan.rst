@@ -1247,8 +1247,9 @@ netlist.
 To find where the run with the bng_ratrec netlist goes wrong, the netlist was
 also run beside the RTL of bng_ratrec in the same test, through a bind kept
 out of the tree that fed both the same inputs and compared their outputs
-every cycle. The two agree until cycle 588, where the RTL finishes its first
-job and the netlist does not: its job_ready_o stays low and load_done_o never
-rises. The result was the same with all flops starting at 0 and with two
-random seeds, so it does not come from the flops' initial values. Whether the
+every cycle. After reset the two agree until cycle 588, where the RTL
+finishes its first job and the netlist does not: its job_ready_o stays low
+and load_done_o never rises. The result was the same with all flops starting
+at 0 or at 1 and with three random seeds, so it does not come from the flops'
+initial values. Whether the
 netlist, a cell model or the simulator is at fault has not been found.
