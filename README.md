@@ -216,7 +216,7 @@ weakness found by a test or by reasoning.
 | bng_dma layout is of the old RTL | The layout missed WC setup by 322.2 ps from ring_rd_i through the unread count to watermark_o. The level is now registered, which delays IRQ_STATUS.WATERMARK and irq_o by one cycle, and `make synth TOP=bng_dma` gives +134.0 ps, but the unit has not been laid out again. |
 | Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress, bng_regs and bng_dma figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. Test `single` has passed only with the netlist of bng_ingress inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist. |
-| Top-level test fails with the bng_ratrec netlist | With the netlists of bng_ingress and bng_ratrec (`make synth TOP=bng_ratrec`) in the RTL of the rest, test `single` writes no end record within 52,000 cycles of GO, so the occasion hangs. The same test passes with the bng_ingress netlist alone and on the RTL. Run beside the RTL of bng_ratrec on the same inputs, the netlist does not finish its first job (job_ready_o and load_done_o stay low from cycle 588), whatever the flops' initial values. Whether the netlist, a cell model or the simulator is at fault has not been found (Bingen-SCL Test Plan, section 9.3). |
+| Top-level test fails with the bng_ratrec netlist | With the netlists of bng_ingress and bng_ratrec (`make synth TOP=bng_ratrec`) in the RTL of the rest, test `single` writes no end record within 52,000 cycles of GO, so the occasion hangs. The same test passes with the bng_ingress netlist alone and on the RTL. Run beside the RTL of bng_ratrec on the same inputs, the netlist does not finish its first job, whatever the flops' initial values, and the first difference is in frozen_o of bng_ratrec_frozen while its inputs agree. Whether synthesis, a cell model or the simulator is at fault has not been found, and no equivalence check of that sub-unit has been run (Bingen-SCL Test Plan, section 9.3). If synthesis is at fault, the whole-block netlist builds wrong frozen sets too. |
 | Accuracy runs predate the channel buffer split | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed only by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, and `make eqy-chanbuf` proves 25 of its 26 partitions equal. The partition of the node labels and the labeler timed out in eqy and was proved outside it with equiv_simple and equiv_induct of Yosys, which the target does not run. |
 | Core area | A core is 679,774 cells, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
