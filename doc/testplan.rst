@@ -1246,15 +1246,15 @@ netlist.
 
 To find where the run with the bng_ratrec netlist goes wrong, the netlist was
 also run beside the RTL of bng_ratrec in the same test, through a bind kept
-out of the tree that fed both the same inputs and compared their outputs
-every cycle. After reset the two agree until cycle 588, where the RTL
-finishes its first job and the netlist does not: its job_ready_o stays low
-and load_done_o never rises. The result was the same with all flops starting
-at 0 or at 1 and with three random seeds, so it does not come from the flops'
-initial values. The same bind then compared the ports of the four sub-units
-of bng_ratrec. With all flops starting at 0, the first difference is in
-frozen_o of bng_ratrec_frozen, about 15 cycles after GO, while every input of that
-sub-unit agrees, so the netlist of bng_ratrec_frozen builds a different
-frozen set from the same job. Whether synthesis, a cell model or the
-simulator is at fault has not been found. An equivalence check of that
-sub-unit's netlist against its RTL has not been run.
+out of the tree that fed both the same inputs and compared their outputs every
+cycle. After reset the two agree until cycle 588, where the RTL finishes its
+first job and the netlist does not: its job_ready_o stays low and load_done_o
+never rises. The result was the same with all flops starting at 0 or at 1 and
+with three random seeds, so it does not come from the flops' initial values.
+The same bind then compared the ports of the four sub-units of bng_ratrec.
+With all flops starting at 0, the first difference is in frozen_o of
+bng_ratrec_frozen, about 15 cycles after GO, while every input of that
+sub-unit agrees, so the netlist of bng_ratrec_frozen builds a different frozen
+set from the same job. Whether synthesis, a cell model or the simulator is at
+fault has not been found. An equivalence check of that sub-unit's netlist
+against its RTL has not been run.
