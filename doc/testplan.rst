@@ -1203,11 +1203,13 @@ build, so memory that other jobs take while it runs is not guarded.
 -----------
 
 The table below gives the runs of make gls on the netlist of the whole ue
-build (1,454,163 cells and 4 fakeram macros) that make synth wrote from
-commit 58fb589, whose RTL is unchanged in this tree, and the runs that stand
-in for the top-level test on that netlist. Edited and partial runs were made
-with the variables named. Times are wall-clock on this machine while other
-jobs shared it.
+build (1,454,163 cells and 4 fakeram macros) that make synth wrote from commit
+58fb589, and the runs that stand in for the top-level test on that netlist.
+bng_sc_leaf, bng_sc_order and bng_sc_reduce have changed since that commit,
+and make gls has not been run on a netlist of the present RTL. The unit
+netlists below are of that commit too, and bng_ingress and bng_ratrec have not
+changed since. Edited and partial runs were made with the variables named.
+Times are wall-clock on this machine while other jobs shared it.
 
 ==================================  =============================================
 Run                                 Result
