@@ -155,7 +155,7 @@ Model, section 7.
 | False alarms, ue, A = 40, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue) and +180.5 ps (scan), hold +43.2 ps and +38.4 ps with an ideal clock | `make synth` |
 | 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | not measured in this tree, because the unit layouts are still running (section 6) | `make pnr` |
-| Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. It passes with the netlist of bng_ingress in the RTL and fails with those of bng_ingress and bng_ratrec (section 6) | `make gls` |
+| Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. It passes with the netlist of bng_ingress in the RTL and fails with those of bng_ingress and bng_ratrec (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
 | Proofs | every proof passes, a bounded one states its depth | 34 of 34, 33 unbounded and one cover at depth 24 | `make formal` |
 | Mutants | 30 faults, each caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent (M03), 2 waived (M04, M08) | `make mutants` |
@@ -179,7 +179,7 @@ The table below gives the other figures measured in this tree.
 | bng_dma laid out, before its watermark level was registered | WC setup -322.2 ps (TNS -340.1 ps), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_dma` |
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
 | planted faults against the proofs | 32 of 32 caught, and the 2 added since for the leaf's request register caught when run alone | `make formal-faults` |
-| whole ue netlist leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
+| whole ue netlist of commit 58fb589 leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
 | CI on a clean clone with an empty HOME | PASS in 30.0 minutes on 8 processors, with two layouts running beside it. The time on 2 processors was not measured. | `.ci/run` |
 
 ## 5 Cells per Unit
