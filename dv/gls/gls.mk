@@ -78,7 +78,7 @@ gls-reset: gls-check
 
 # The testbench's binds of property checkers and cover points reach into the
 # RTL, so they are left out, and BNG_GLS drops the Build parameter
-$(GLS_SIM): $(TOP_REGS) $(GLS_TB) $(TOP_TB_HEADERS) $(GLS_NETLIST) $(GLS_RTL) $(GLS_MACRO) \
+$(GLS_SIM): $(TOP_REGS) $(GLS_TB) $(TOP_TB_HEADERS) $(wildcard $(GLS_NETLIST)) $(GLS_RTL) $(GLS_MACRO) \
             dv/gls/gls.mk | top-model gls-check
 	@$(call gls_memory,gls-test,$(GLS_VERILATOR_KB))
 	@echo "gls-test: verilator, log in $(GLS_OUT)/build.log"
