@@ -138,6 +138,7 @@ include dv/sched/sched.mk
 include dv/top/top.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include dv/gls/gls.mk
 include dv/formal/formal.mk
 
 # Every testbench model of make test is built with coverage, and the mutant
