@@ -14,6 +14,11 @@ GLS_NETLIST  ?= $(BUILD)/synth/ue/bng_top/bng_top.v
 GLS_PACKAGES := $(filter %_pkg.sv,$(shell sed 's://.*::' rtl/bng_ue.f))
 GLS_RTL      ?= $(GLS_PACKAGES)
 GLS_CELLS    := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+
+# Verilator takes the combinational cells from the platform and the flops from
+# dv/gls/bng_gls_flops.sv, and fails on a flop cell that file does not model
+GLS_FLOPS    := dv/gls/bng_gls_flops.sv
+GLS_VL_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) $(GLS_FLOPS)
 GLS_MACRO    ?= dv/gls/fakeram7_2048x39.sv
 
 # Top-level test run on the netlist, its seed and further plusargs.
@@ -78,12 +83,12 @@ gls-reset: gls-check
 
 # The testbench's binds of property checkers and cover points reach into the
 # RTL, so they are left out, and BNG_GLS drops the Build parameter
-$(GLS_SIM): $(TOP_REGS) $(GLS_TB) $(TOP_TB_HEADERS) $(wildcard $(GLS_NETLIST)) $(GLS_RTL) $(GLS_MACRO) \
+$(GLS_SIM): $(TOP_REGS) $(GLS_TB) $(TOP_TB_HEADERS) $(wildcard $(GLS_NETLIST)) $(GLS_RTL) $(GLS_MACRO) $(GLS_FLOPS) \
             dv/gls/gls.mk | top-model gls-check
 	@$(call gls_memory,gls-test,$(GLS_VERILATOR_KB))
 	@echo "gls-test: verilator, log in $(GLS_OUT)/build.log"
 	@/usr/bin/time -f "gls-test: built in %e s, %M KB" verilator $(GLS_VERILATOR_FLAGS) \
-	  $(GLS_RTL) $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACRO) $(GLS_TB) $(OCC_C) \
+	  $(GLS_RTL) $(GLS_NETLIST) $(GLS_VL_CELLS) $(GLS_MACRO) $(GLS_TB) $(OCC_C) \
 	  > $(GLS_OUT)/build.log 2>&1 || { tail -n 40 $(GLS_OUT)/build.log; exit 1; }
 	@tail -n 1 $(GLS_OUT)/build.log
 
