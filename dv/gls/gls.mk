@@ -84,11 +84,11 @@ gls-reset: gls-check
 # The testbench's binds of property checkers and cover points reach into the
 # RTL, so they are left out, and BNG_GLS drops the Build parameter
 $(GLS_SIM): $(TOP_REGS) $(GLS_TB) $(TOP_TB_HEADERS) $(wildcard $(GLS_NETLIST)) $(GLS_RTL) $(GLS_MACRO) $(GLS_FLOPS) \
-            dv/gls/gls.mk | top-model gls-check
+            dv/gls/gls.mk | model gls-check
 	@$(call gls_memory,gls-test,$(GLS_VERILATOR_KB))
 	@echo "gls-test: verilator, log in $(GLS_OUT)/build.log"
 	@/usr/bin/time -f "gls-test: built in %e s, %M KB" verilator $(GLS_VERILATOR_FLAGS) \
-	  $(GLS_RTL) $(GLS_NETLIST) $(GLS_VL_CELLS) $(GLS_MACRO) $(GLS_TB) $(OCC_C) \
+	  $(GLS_RTL) $(GLS_NETLIST) $(GLS_VL_CELLS) $(GLS_MACRO) $(GLS_TB) \
 	  > $(GLS_OUT)/build.log 2>&1 || { tail -n 40 $(GLS_OUT)/build.log; exit 1; }
 	@tail -n 1 $(GLS_OUT)/build.log
 
