@@ -2,10 +2,10 @@
 // bng_gls_flops.sv : ASAP7 flop models for the Verilator netlist build
 // ============================================================================
 
-// Verilator mis-simulates the platform's flop primitives. In the netlist of
-// bng_ratrec_frozen they gave a frozen set that differs from the RTL, while
-// Icarus ran the same netlist and primitives in step with the RTL. These
-// models give the two flops that make synth maps to their Liberty function.
+// The platform's flop primitives are mis-simulated under Verilator. In the
+// netlist of bng_ratrec_frozen they gave a frozen set that differs from the
+// RTL, while Icarus ran the same netlist and primitives in step with the RTL.
+// These models give the two flops that make synth maps their Liberty function.
 
 module DFFHQx4_ASAP7_75t_R (
     output logic Q,
