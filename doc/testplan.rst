@@ -1185,8 +1185,13 @@ The property checkers of ``dv/formal/bng_fv.f`` and the cover points of
 ``dv/coverage/bng_cover_bind.sv`` are bound into RTL modules and read their
 internal signals, so they are left out. The testbench's own assertions on the
 ports stay in, and the testbench makes no other hierarchical reference.
-Verilator compiles the cell models, primitives included, and ignores their
-specify blocks. It simulates two states, so the flops start at random values.
+Verilator compiles the platform's combinational cell models and ignores their
+specify blocks. The two flop cells that make synth uses (DFFHQx4 and
+DFFASRHQNx1) are taken from ``dv/gls/bng_gls_flops.sv``, which gives their
+Liberty function, in place of the platform's user-defined primitives, because
+Verilator mis-simulates those (section 9.3). A netlist with any other flop
+cell does not build. Verilator simulates two states, so the flops start at
+random values.
 
 ``GLS_RTL`` adds RTL sources to the build, so that the netlist of a unit can
 run inside the RTL of the rest of the block. This works only for a unit that
@@ -1230,9 +1235,14 @@ make gls-test, bng_ingress netlist  PASS at cycle 1,173 as on the RTL, build
 rest (GLS_NETLIST and GLS_RTL)
 the same, GLS_MACRO naming the      FAIL, the detection record differs from the
 platform's fakeram model            model
-make gls-test, bng_ingress and      FAIL, the occasion writes no end record
-bng_ratrec netlists (40,432 cells)  within 52,000 cycles of GO, build 1,042 s
-in the RTL of the rest              and 1.4 GB, run 78 s (known issue)
+make gls-test, bng_ingress and      FAIL with the platform's flop models, the
+bng_ratrec netlists (40,432 cells)  occasion writes no end record within
+in the RTL of the rest              52,000 cycles of GO, build 1,042 s and
+                                    1.4 GB, run 78 s
+the same with the flop models of    PASS for single (cycle 1,173), multi,
+``dv/gls/bng_gls_flops.sv``         random, big_e and rm_boundary, the same
+                                    records and cycles as on the RTL, build
+                                    518 s and 1.3 GB, each run under 3 s
 ==================================  =============================================
 
 The memory figures per cell were measured by hand on the netlist of
@@ -1256,7 +1266,16 @@ with three random seeds, so it does not come from the flops' initial values.
 The same bind then compared the ports of the four sub-units of bng_ratrec.
 With all flops starting at 0, the first difference is in frozen_o of
 bng_ratrec_frozen, about 15 cycles after GO, while every input of that
-sub-unit agrees, so the netlist of bng_ratrec_frozen builds a different frozen
-set from the same job. Whether synthesis, a cell model or the simulator is at
-fault has not been found. An equivalence check of that sub-unit's netlist
-against its RTL has not been run.
+sub-unit agrees, so the netlist of bng_ratrec_frozen appeared to build a
+different frozen set from the same job.
+
+The fault is in the simulation of the flop primitives under Verilator, not in
+the netlist. The netlist of make synth TOP=bng_ratrec_frozen (6,826 cells) was
+run beside its RTL in Verilator on 163 random jobs, and 24 cycles differed
+(two frozen bits of a shortened job at N = 512). The stimulus and the RTL's
+outputs of every cycle were then replayed on the same netlist with the same
+platform cell models in Icarus, which simulates the primitives in four
+states, and all 2,003 cycles agreed. A one-bit change to the replayed outputs
+was reported, so the replay compares. In Verilator with the flop cells of
+``dv/gls/bng_gls_flops.sv`` the netlist agreed with the RTL on every cycle.
+These runs used a testbench kept out of the tree.

@@ -111,7 +111,7 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make scale-table` | | frame errors of the model at nine quantization scales |
 | `make tables` | | writes `rtl/bng_crc_tables_pkg.sv` and `model/bng_tables.c` from their generators |
 | `make synth` | | Yosys onto ASAP7 and OpenSTA at the slow corner, the whole build, or one unit with `TOP=<module>` |
-| `make gls` | | the ue netlist of `make synth` leaving reset from X in Icarus, then test `single` on it in the top-level testbench in Verilator |
+| `make gls` | | the ue netlist of `make synth` leaving reset from X in Icarus, then test `single` on it in the top-level testbench in Verilator, with the flops modelled from their Liberty function |
 | `make sta TOP=<module>` | | OpenSTA again on the last netlist of `make synth TOP=<module>` |
 | `make ports TOP=<module>` | | input-to-output paths of the elaborated module |
 | `make pnr UNIT=<module>` | | the OpenROAD flow on one unit, then `make pnr-signoff` |
@@ -155,7 +155,7 @@ Model, section 7.
 | False alarms, ue, A = 40, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue) and +180.5 ps (scan), hold +43.2 ps and +38.4 ps with an ideal clock | `make synth` |
 | 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | not measured in this tree, because the unit layouts are still running (section 6) | `make pnr` |
-| Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. It passes with the netlist of bng_ingress in the RTL and fails with those of bng_ingress and bng_ratrec (section 6) | `make gls` |
+| Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. Tests single, multi, random, big_e and rm_boundary pass with the netlists of bng_ingress and bng_ratrec in the RTL of the rest (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
 | Proofs | every proof passes, a bounded one states its depth | 34 of 34, 33 unbounded and one cover at depth 24 | `make formal` |
 | Mutants | 30 faults, each caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent (M03), 2 waived (M04, M08) | `make mutants` |
@@ -215,8 +215,7 @@ weakness found by a test or by reasoning.
 | Layout not finished | Layout runs unit by unit. bng_ingress, bng_regs and bng_rntirec meet timing at both corners. bng_sched and bng_ratrec were still running when this was written, and bng_crc, bng_sc_ctrl, bng_sc_lane_copy, bng_sc_lane_fg, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because the accuracy runs held the processors and a layout takes one to two hours here. bng_psum (72,966 cells) is above the size that lays out here and has no sub-units. Paths between units are timed only in `make synth` (Bingen-SCL Implementation, sections 4.2 and 4.3). |
 | bng_dma layout is of the old RTL | The layout missed WC setup by 322.2 ps from ring_rd_i through the unread count to watermark_o. The level is now registered, which delays IRQ_STATUS.WATERMARK and irq_o by one cycle, and `make synth TOP=bng_dma` gives +134.0 ps, but the unit has not been laid out again. |
 | Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress, bng_regs and bng_dma figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
-| Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. Test `single` has passed only with the netlist of bng_ingress inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist. |
-| Top-level test fails with the bng_ratrec netlist | With the netlists of bng_ingress and bng_ratrec (`make synth TOP=bng_ratrec`) in the RTL of the rest, test `single` writes no end record within 52,000 cycles of GO, so the occasion hangs. The same test passes with the bng_ingress netlist alone and on the RTL. Run beside the RTL of bng_ratrec on the same inputs, the netlist does not finish its first job, whatever the flops' initial values, and the first difference is in frozen_o of bng_ratrec_frozen while its inputs agree. Whether synthesis, a cell model or the simulator is at fault has not been found, and no equivalence check of that sub-unit has been run (Bingen-SCL Test Plan, section 9.3). If synthesis is at fault, the whole-block netlist builds wrong frozen sets too. |
+| Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
 | Accuracy runs predate the channel buffer split | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed only by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, and `make eqy-chanbuf` proves 25 of its 26 partitions equal. The partition of the node labels and the labeler timed out in eqy and was proved outside it with equiv_simple and equiv_induct of Yosys, which the target does not run. |
 | Core area | A core is 679,774 cells, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
