@@ -182,24 +182,25 @@ reset_buffered to 1.
 3.1 Whole Block
 ---------------
 
-make synth ran on the ue build in 66 minutes on a loaded machine, most of it
-in Yosys, with a peak of about 4 GB. The table below gives the cells and
-area of each unit with its submodules. The two cores differ by a few hundred
-cells because ABC maps each instance on its own. The remaining 19 cells are the
-GO register stage of bng_top and the reset synchronizer, and bng_ingress holds
-the four fakeram7_2048x39 macros, which make up nearly all of its area.
+make synth ran on the ue build of commit 5659c9f in 58 minutes on a loaded
+machine, 52 of them in Yosys, with a peak of 3.9 GB. The table below gives the
+cells and area of each unit with its submodules. The two cores differ by a few
+dozen cells because ABC maps each instance on its own. The remaining 19 cells
+are the GO register stage of bng_top and the reset synchronizer, and
+bng_ingress holds the four fakeram7_2048x39 macros, which make up nearly all of
+its area.
 
 ==================  =========  ==========
 Unit                Cells      Area (um2)
 ==================  =========  ==========
-bng_ratrec          39,257     5,400
-bng_sched           26,780     3,801
-bng_dma             11,914     1,745
-bng_regs            6,941      955
-bng_ingress         1,197      13,577
-bng_core, core 0    679,774    86,099
-bng_core, core 1    680,210    86,103
-whole block         1,446,092  197,683
+bng_ratrec          39,233     5,396
+bng_sched           26,795     3,801
+bng_dma             11,917     1,744
+bng_regs            6,941      954
+bng_ingress         1,194      13,577
+bng_core, core 0    684,189    86,311
+bng_core, core 1    684,256    86,305
+whole block         1,454,544  198,092
 ==================  =========  ==========
 
 A core is well above the 200,000 cells planned for it, and its
@@ -209,22 +210,25 @@ core 0 into its units.
 ==================  =======  ==========
 Unit                Cells    Area (um2)
 ==================  =======  ==========
-bng_sc_lanes        351,498  44,471
-bng_sc_leaf         128,344  15,968
-bng_list            89,008   10,190
+bng_sc_lanes        351,612  44,465
+bng_sc_leaf         128,641  15,973
+bng_list            93,012   10,403
 bng_chanbuf         77,488   11,114
 bng_crc             27,791   3,794
 bng_sc_ctrl         5,639    562
 ==================  =======  ==========
 
-In bng_sc_lanes each of the eight stage copies takes 15,957 cells (4,080 flops
+In bng_sc_lanes each of the eight stage copies takes 15,961 cells (4,080 flops
 with their hold multiplexers and the read port) and each of the eight crossbars
-with its f/g elements about 26,990. The partial sums take 69,041 of the
-list's cells, and the RATE0 and REP sums 59,183 of the leaf's.
+with its f/g elements about 27,000. The partial sums (bng_psum) take 72,855 of
+the list's cells, and bng_sc_reduce, which holds the RATE0 and REP sums,
+59,422 of the leaf's.
 
 Every endpoint meets setup. The worst setup slack is +195.0 ps, the total
 negative slack is 0 and the worst hold slack is +43.2 ps with an ideal clock.
-The twenty worst setup paths all run from paddr_i into the register file.
+The twenty worst setup paths all run from paddr_i into the register file. The
+run of commit 58fb589, before the change to bng_sc_reduce, bng_sc_order and
+bng_sc_leaf, gave the same slacks with 1,454,167 cells.
 
 3.2 Scan Build
 --------------

@@ -185,25 +185,25 @@ The table below gives the other figures measured in this tree.
 ## 5 Cells per Unit
 
 The table below gives the cells of each unit in the whole-block synthesis of
-the ue build (`make synth`, Bingen-SCL Implementation, section 3.1). The core
+the ue build at commit 5659c9f (`make synth`, Bingen-SCL Implementation, section 3.1). The core
 rows split core 0.
 
 | Unit | Cells | Area (um2) |
 |------|------:|-----------:|
-| bng_ratrec | 39,257 | 5,400 |
-| bng_sched | 26,780 | 3,801 |
-| bng_dma | 11,914 | 1,745 |
-| bng_regs | 6,941 | 955 |
-| bng_ingress | 1,197 | 13,577 |
-| bng_core, core 0 | 679,774 | 86,099 |
-| bng_core, core 1 | 680,210 | 86,103 |
-| core 0: bng_sc_lanes | 351,498 | 44,471 |
-| core 0: bng_sc_leaf | 128,344 | 15,968 |
-| core 0: bng_list | 89,008 | 10,190 |
+| bng_ratrec | 39,233 | 5,396 |
+| bng_sched | 26,795 | 3,801 |
+| bng_dma | 11,917 | 1,744 |
+| bng_regs | 6,941 | 954 |
+| bng_ingress | 1,194 | 13,577 |
+| bng_core, core 0 | 684,189 | 86,311 |
+| bng_core, core 1 | 684,256 | 86,305 |
+| core 0: bng_sc_lanes | 351,612 | 44,465 |
+| core 0: bng_sc_leaf | 128,641 | 15,973 |
+| core 0: bng_list | 93,012 | 10,403 |
 | core 0: bng_chanbuf | 77,488 | 11,114 |
 | core 0: bng_crc | 27,791 | 3,794 |
 | core 0: bng_sc_ctrl | 5,639 | 562 |
-| whole block | 1,446,092 | 197,683 |
+| whole block | 1,454,544 | 198,092 |
 
 ## 6 Known Issues
 
@@ -217,7 +217,7 @@ weakness found by a test or by reasoning.
 | Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress, bng_regs and bng_dma figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
 | Accuracy runs predate the channel buffer split | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed only by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, and `make eqy-chanbuf` proves 25 of its 26 partitions equal. The partition of the node labels and the labeler timed out in eqy and was proved outside it with equiv_simple and equiv_induct of Yosys, which the target does not run. |
-| Core area | A core is 679,774 cells, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
+| Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
 | Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation, but none of them has been shown to fail on a planted fault in simulation. |
 | Untested concurrent request | A first beat in the cycle a buffer is released has no top-level test, because no port shows the release. The ownership proof covers it. |
