@@ -680,6 +680,11 @@ bng_chanbuf_llr and bng_chanbuf_setup have 4,234 and 4,105 port bits and,
 in make synth TOP=<unit>, 5,504 and 5,315 um2, about nine pins per micron at
 40 percent utilization, so they keep the default.
 
+The detailed routing step of the flow stops with an error when a net is left
+unrouted. The sign-off session counts the unrouted nets again on the final
+database, as the signal nets of two or more pins that have no wire, and make
+pnr-report prints the count and fails when the summary does not give it.
+
 The flow's final report extracts the parasitics with OpenRCX into
 6_final.spef. make pnr then runs make pnr-signoff, which times the routed
 unit once per corner with propagated clocks (section 4.1) and writes the files
@@ -689,8 +694,9 @@ on a finished layout.
 =========================  =====================================================
 File                       Content
 =========================  =====================================================
-6_corner_<corner>.rpt      clock mode, count of arc sets not timed, worst and
-                           total setup and hold slack
+6_corner_<corner>.rpt      clock mode, count of arc sets not timed, signal
+                           nets and unrouted nets, worst and total setup and
+                           hold slack
 6_arcs_<corner>.rpt        arc sets, instances and arc sets not timed for
                            every cell used
 6_paths_max_<corner>.rpt   the five worst setup paths, one per endpoint

@@ -62,6 +62,26 @@ foreach master [lsort [dict keys $arc_sets]] {
 close $arcs_file
 
 # ----------------------------------------------------------------------------
+# Routing
+# ----------------------------------------------------------------------------
+
+# Signal nets with two or more terminals and no wire
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Slack
 # ----------------------------------------------------------------------------
 
@@ -76,6 +96,8 @@ foreach clock [all_clocks] {
 }
 
 puts $summary [format "%-8s %-22s %12d" $corner "untimed arc sets" $untimed_total]
+puts $summary [format "%-8s %-22s %12d" $corner "signal nets" $nets]
+puts $summary [format "%-8s %-22s %12d" $corner "unrouted nets" $unrouted]
 puts $summary [format "%-8s %-22s %12.1f ps" $corner "worst setup slack" [worst_slack -max]]
 puts $summary [format "%-8s %-22s %12.1f ps" $corner "total setup slack" [total_negative_slack -max]]
 puts $summary [format "%-8s %-22s %12.1f ps" $corner "worst hold slack" [worst_slack -min]]
