@@ -787,26 +787,34 @@ laid out so far. Cells are the standard cells without the tap cells, area in
 um2 includes the macros, and utilization is that of the core in percent.
 Setup and hold are the worst slack in picoseconds with the extracted
 parasitics and a propagated clock, and TNS the total negative setup slack.
-DRC and antenna (Ant.) count the violations after detailed routing.
+Open counts the unrouted signal nets, and DRC and antenna (Ant.) count the
+violations after detailed routing.
 
-================  ======  ======  ======  ====  ======  ======  =====  ====  ====
-Unit              Corner  Cells   Area    Util  Setup   TNS     Hold   DRC   Ant.
-================  ======  ======  ======  ====  ======  ======  =====  ====  ====
-bng_ingress       WC      1,736   13,834  40.4  +257.3  0       +56.7  0     0
-bng_ingress       BC      1,736   13,834  40.4  +402.2  0       +25.0  0     0
-bng_regs          WC      10,102  1,218   46.1  +141.8  0       +62.2  0     0
-bng_regs          BC      10,102  1,218   46.1  +349.8  0       +39.5  0     0
-bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1  0     0
-bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0  0     0
-bng_rntirec       WC      646     61      36.9  +8.1    0       +112.3 0     0
-bng_rntirec       BC      646     61      36.9  +237.9  0       +105.9 0     0
-================  ======  ======  ======  ====  ======  ======  =====  ====  ====
+================  ======  ======  ======  ====  ======  ======  ======  ====  ====  ====
+Unit              Corner  Cells   Area    Util  Setup   TNS     Hold    Open  DRC   Ant.
+================  ======  ======  ======  ====  ======  ======  ======  ====  ====  ====
+bng_ingress       WC      1,736   13,834  40.4  +257.3  0       +56.7   n/a   0     0
+bng_ingress       BC      1,736   13,834  40.4  +402.2  0       +25.0   n/a   0     0
+bng_regs          WC      10,102  1,218   46.1  +141.8  0       +62.2   n/a   0     0
+bng_regs          BC      10,102  1,218   46.1  +349.8  0       +39.5   n/a   0     0
+bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1   n/a   0     0
+bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0   n/a   0     0
+bng_rntirec       WC      646     61      36.9  +8.1    0       +112.3  0     0     0
+bng_rntirec       BC      646     61      36.9  +237.9  0       +105.9  0     0     0
+================  ======  ======  ======  ====  ======  ======  ======  ====  ====  ====
 
-The bng_ingress, bng_regs and bng_dma rows were taken before sign-off moved
-to one session per corner (section 4.1), from the flow's own report with
-both corners in one session, so their BC figures leave out the
-condition-free FF arcs. Their layouts were not repeated. bng_rntirec is a
-unit of the scan build, laid out with make pnr VARIANT=scan.
+No row comes from this tree. The bng_ingress and bng_regs rows were first
+given with commit 4587b7b, bng_dma with 59a0d34 and bng_rntirec with e39bd81,
+each from a layout of the tree of that time. The bng_ingress, bng_regs and
+bng_dma rows were taken before sign-off moved to one session per corner
+(section 4.1), from the flow's own report with both corners in one session,
+so their BC figures leave out the condition-free FF arcs. They also predate
+the count of unrouted nets, which is why Open is not given for them. The
+flow's routing step stops on an unrouted net, so none of these layouts
+finished with one. The sign-off of the bng_rntirec layout was run again with
+the make pnr-signoff of this tree, which gave the same slacks and no
+unrouted net. bng_rntirec is a unit of the scan build, laid out with make pnr
+VARIANT=scan.
 
 bng_dma missed setup at WC on the path from ring_rd_i through the unread
 count and the watermark compare to watermark_o, a path from an input to an
@@ -830,33 +838,86 @@ runs from penable_i through the write decode to ring_reset_o,
 a path from an input to an output that has 20 percent of the period for the
 unit, and its worst hold paths at BC are flops that feed back to themselves.
 
-The units below have no finished layout in this tree. They are laid out with
-make pnr in the order given, two at a time with NUM_CORES=4 each. The
-machine's processors were taken by the make bler and make far runs of the
-RTL until about forty minutes before this section was written, and a layout
-takes one to two hours here. The cell counts are those of make synth, alone
-where the unit was run alone.
+4.3 Layouts in Progress
+-----------------------
 
-================  =======  ================================================
-Unit              Cells    State
-================  =======  ================================================
-bng_sched         26,780   started, in detailed routing when this section
-                           was written
-bng_ratrec        39,257   started, in global routing when this section
-                           was written
-bng_crc           27,868   not run, with the memory limit of syn/config.mk
-                           raised for its two constant tables
-bng_sc_ctrl       5,653    not run, a first layout at 40 percent utilization
-                           was stopped when the machine ran out of memory in
-                           detailed routing
-bng_sc_lane_copy  15,957   not run
-bng_sc_lane_fg    26,990   not run
-bng_list_sort     9,677    not run to the end
-bng_sc_order      26,875   not run
-bng_sc_reduce     59,114   not run, laid out with no other layout beside it
-bng_chanbuf_llr   37,104   not run, laid out with no other layout beside it
-bng_chanbuf_setup 38,382   not run, laid out with no other layout beside it
-================  =======  ================================================
+make pnr UNIT=bng_sched and make pnr UNIT=bng_ratrec were started together on
+commit 58fb589aa2dc986d0e52dcd2bde55e724636afa7, with NUM_CORES=3 each, on a
+machine whose load was mostly between 13 and 19 on eight processors. Neither
+has a finished layout, so neither has a sign-off figure. The table below
+gives the time each took to reach a step and the figures of the flow's
+global-route report (5_global_route.rpt), which times both corners in one
+session with parasitics estimated from the global routes.
+
+==========================  ===========  ===========
+Figure                      bng_sched    bng_ratrec
+==========================  ===========  ===========
+cells after synthesis       28,763       46,737
+synthesis                   3 min        4 min
+placement and clock tree    16 min       28 min
+global routing              27 min       45 min
+setup slack, global routes  +203.6 ps    +661.8 ps
+hold slack, global routes   +29.2 ps     +31.7 ps
+first detailed routing      57 min,      stopped at
+iteration                   8,356        20 percent
+                            violations
+peak memory, detailed       8.9 GB       9.2 GB
+routing                     (iteration   (stopped)
+                            0)
+state when written          detailed     failed in
+                            routing,     detailed
+                            iteration 1  routing
+==========================  ===========  ===========
+
+The detailed router of bng_ratrec was killed by the kernel when the machine
+ran out of memory, with 9.2 GB in use at 20 percent of its first iteration
+and the router of bng_sched beside it at 9.0 GB. Its out-of-memory score had
+been raised shortly before, so that the kernel would stop it rather than
+bng_sched, which was further ahead. Detailed routing takes
+about 18 GB for 60,000 cells on ASAP7, so bng_ratrec, which has 46,737 cells
+after the flow's synthesis against 39,257 in make synth, must be laid out
+with no other layout beside it. Its global routes are kept, and make pnr
+UNIT=bng_ratrec continues from detailed routing.
+
+The worst setup path of bng_sched after global routing runs from go_i through
+the occasion start (start_d) to valid_clear_o, the input-to-output path of
+section 3.6, which has 20 percent of the period inside the unit. Its worst
+hold path runs from the invalid mask of the enumerator to the drain register
+(drain_invalid_q). In bng_ratrec, which has no input-to-output path, the
+worst setup path runs from the combining word pointer (cb_word_q) into the
+combining buffer, and the worst hold path between two batch registers of the
+frozen-set builder.
+
+The units below have not been laid out on this tree. They are laid out with
+make pnr in the order given, at most two at a time with NUM_CORES=3 each, and
+bng_ratrec, bng_chanbuf_llr and bng_chanbuf_setup with no other layout beside
+them. None of them was started. When bng_ratrec stopped, less than 40 minutes
+were left for these runs, and the shortest layouts of section 4.2 took about
+an hour. The cell counts are those of make synth, alone where the unit was
+run alone.
+
+=================  =======  ================================================
+Unit               Cells    State
+=================  =======  ================================================
+bng_dma            11,914   not run since the watermark level was registered
+bng_regs           6,941    not run since sign-off moved to one session per
+                            corner
+bng_ingress        1,197    not run since sign-off moved to one session per
+                            corner
+bng_sc_ctrl        5,653    not run, a first layout at 40 percent utilization
+                            was stopped when the machine ran out of memory in
+                            detailed routing
+bng_list_sort      9,677    not run to the end
+bng_crc            27,868   not run, with the memory limit of syn/config.mk
+                            raised for its two constant tables
+bng_sc_lane_copy   15,957   not run
+bng_sc_lane_fg     26,990   not run, misses setup alone in make synth
+                            (section 3.6)
+bng_chanbuf_llr    37,104   not run
+bng_chanbuf_setup  38,382   not run
+bng_sc_order       26,875   not run
+bng_sc_reduce      59,114   not run
+=================  =======  ================================================
 
 bng_sc_reduce and bng_sc_order missed setup alone in make synth, on paths
 from a register through their trees to an output that the SDC gives 60
@@ -864,7 +925,7 @@ percent of the period. Both trees now end at flops of their own units, at no
 cost in cycles, and both units meet setup alone in make synth (section 3.4).
 Neither has been laid out.
 
-4.3 Units Not Laid Out
+4.4 Units Not Laid Out
 ----------------------
 
 The logic below is not laid out, either because it repeats a unit that is or
