@@ -102,7 +102,8 @@ the bus.
 Registers are 32 bits wide at word addresses. Reserved bits read as 0 and
 ignore writes. Access types are RO (read only), RW, W1S (write 1 to trigger,
 reads 0), W1C (write 1 to clear), WO (write only, reads 0) and RC (cleared by any
-write). A read of a write-only register returns 0 without error.
+write, unchanged by a read). A read of a write-only register returns 0 without
+error, and a read refused with PSLVERR returns 0.
 
 PSLVERR is raised, and the register keeps its value, on any of the accesses
 below.
@@ -111,8 +112,9 @@ below.
 * An access to a scan register (SCAN_AL_MASK to SCAN_START) in the ue build,
   or to an RNTI or CAND register in the scan build.
 * A write to an RO register.
-* A write of an out-of-range value to a field whose range is given. Reserved
-  bits are not checked.
+* A write of an out-of-range value to a field whose range is given, a
+  CCE_LLRS that is not a multiple of 4 included. Reserved bits are not
+  checked.
 * A GO while STATUS.GO_FULL is set.
 * A write to RING_BASE or RING_SIZE while the result path is not idle.
 * A write to RING_RD of an index at or above RING_SIZE, or of a value that
@@ -248,6 +250,9 @@ CANDi               10:8     RW    AL log2, 0 to 4 (AL 1 to 16)
 CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
 ==================  =======  ====  ============================================
 
+Every CTRL write sets HALT to its bit 1, so a write of ABORT or DISCARDn that
+must leave the DMA halted sets HALT as well.
+
 irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered, so it follows an
 event or a write of IRQ_ENABLE by one cycle.
 
@@ -291,9 +296,10 @@ CNT_DROPPED     a stream beat dropped outside a fill           when dropped
 CNT_ABANDONED   an unfinished fill discarded by a first beat   when discarded
 ==============  =============================================  ====================
 
-A write in the same cycle as an increment clears the counter and then adds
-the increment, so the counter holds that increment and no event is lost. An
-increment that would pass 2^32 - 1 leaves the counter at 2^32 - 1.
+A read does not change a counter. A write in the same cycle as an increment
+clears the counter and then adds the increment, so the counter holds that
+increment and no event is lost. An increment that would pass 2^32 - 1 leaves
+the counter at 2^32 - 1.
 
 4. Stream Protocol
 ==================
@@ -302,7 +308,10 @@ A fill writes one CCE store buffer from LLR 0. Its first beat has TUSER bit 0
 set and names the buffer in TUSER bit 1, and its last beat has TLAST. TUSER is
 read on the first beat only. LLRs are saturated to [-31, +31] and stored. The
 fill's length is 8 LLRs per beat, and on the TLAST beat the number of set TKEEP
-bits. TKEEP is ignored on other beats. At TLAST the buffer becomes valid and
+bits, which may be 0. The count ignores where the bits lie, so a source with k
+LLRs in its last beat must set TKEEP bits 0 to k - 1. TKEEP is ignored on other
+beats. While a fill runs, FILLINGn is set, FILL_DONEn is clear and FILL_LENn
+gives the LLRs accepted so far. At TLAST the buffer becomes valid and
 FILL_DONE is set.
 
 A first beat always starts a new fill at LLR 0. An unfinished fill into either
@@ -310,12 +319,16 @@ buffer is then discarded: its buffer is neither valid nor filling, its
 FILL_LEN is 0 and CNT_ABANDONED counts it. A beat without the marker outside a
 fill is accepted, dropped, counted in CNT_DROPPED and sets IRQ_STATUS.DROPPED.
 LLRs past 16,384 in one fill are accepted and dropped and set
-IRQ_STATUS.OVERFLOW, and FILL_LEN stays 16,384.
+IRQ_STATUS.OVERFLOW, and FILL_LEN stays 16,384. Every such beat sets
+OVERFLOW again, also after firmware has cleared it.
 
 A first beat is held with TREADY low while its buffer is owned or valid. The
 stream therefore never overwrites a buffer that has not yet been searched. A
-buffer that firmware will not search is released with CTRL.DISCARDn. Beats of a
-fill in progress are accepted at one per cycle.
+buffer that firmware will not search is released with CTRL.DISCARDn, which
+clears the valid flag and leaves FILL_DONEn and FILL_LENn unchanged. A first
+beat held by the valid flag alone is accepted in the second cycle after the
+access phase of the DISCARDn. Beats of a fill in progress are accepted at one
+per cycle.
 
 5. Occasion Protocol
 ====================
@@ -334,16 +347,16 @@ is abandoned, and the pending set becomes the running set.
 
 A GO while another GO is pending cancels the pending one. A cancelled GO ends
 with an end record that has the CANCELLED flag and every candidate skipped.
-CTRL.ABORT abandons the running occasion and cancels a pending GO. An occasion
-is open from its GO until its end record is queued. A GO is refused with
-PSLVERR and changes nothing when seven occasions are open, or when a GO is
-pending and END_QUEUE_DEPTH (4) cancelled end records already wait behind the
-running occasion, so that the GO would need a fifth. STATUS.GO_FULL shows this
-in advance. CTRL.ABORT is never refused, so a pending GO that it cancels can be
-the fifth cancelled end record. A GO in the cycle a pending occasion could
-start cancels it. ABANDONED and ABORTED are set only when jobs remained
-unissued. A job already offered to rate recovery when its occasion stops is
-still decoded and reported.
+CTRL.ABORT abandons the running occasion and cancels a pending GO. With no
+occasion open it has no effect. An occasion is open from its GO until its end
+record is queued. A GO is refused with PSLVERR and changes nothing when seven
+occasions are open, or when a GO is pending and END_QUEUE_DEPTH (4) cancelled
+end records already wait behind the running occasion, so that the GO would need
+a fifth. STATUS.GO_FULL shows this in advance. CTRL.ABORT is never refused, so
+a pending GO that it cancels can be the fifth cancelled end record. A GO in the
+cycle a pending occasion could start cancels it. ABANDONED and ABORTED are set
+only when jobs remained unissued. A job already offered to rate recovery when
+its occasion stops is still decoded and reported.
 
 5.2 Jobs
 --------
@@ -463,7 +476,7 @@ counting the wrap bits, equals RING_SIZE. While full the DMA waits. Results
 back up into the cores, which stall, so no record is lost. Firmware frees slots
 by writing RING_RD. A write response with SLVERR or DECERR sets IRQ_STATUS.ERROR
 and the slot still counts as written. OCC_DONE is set when the write response
-of an end record returns.
+of an end record returns, together with ERROR when that response is an error.
 
 CTRL.HALT stops new bursts. A burst already started completes. While HALT is
 set the DMA still accepts results and end records into its queue of four
@@ -517,8 +530,11 @@ GO and TLAST for the same buffer, same cycle    the fill completes, and the pend
                                                 starts on it in a later cycle
 GO while a GO is pending                        the pending GO is cancelled, its end record
                                                 queued after the running occasion's
-GO with REUSE and a first beat for the same     the fill starts, and the occasion starts after
-buffer in the cycle the occasion would start    its TLAST and consumes it
+GO with REUSE for a buffer that is not          a first beat accepted by the second cycle after
+filling, and a first beat for that buffer       the access phase of the GO wins. The fill
+                                                starts, and the occasion starts after its TLAST
+                                                and consumes it. A later first beat waits while
+                                                the occasion searches the old contents
 firmware writes RING_RD while the DMA advances  both take effect, and the unread count uses the
 RING_WR                                         new values in the next cycle and WATERMARK in the
                                                 cycle after. The write is checked against
@@ -559,6 +575,14 @@ follows the accepted TLAST of the pending       with ABORTED before it issues a 
 GO's buffer by one cycle                        skipped and its buffer consumed. An ABORT whose
                                                 access phase is in the TLAST cycle or earlier
                                                 cancels the pending GO as in the row above
+GO in the cycle a decided start takes           the start stands, and the occasion it replaced
+effect, which is the GO whose access phase      ends with ABANDONED. The GO becomes pending. If
+follows the accepted TLAST of the pending       it can start at once, it abandons the new
+GO's buffer by one cycle                        occasion before that issues a job, every job
+                                                skipped and its buffer consumed. A GO whose
+                                                access phase is in the TLAST cycle or earlier
+                                                cancels the pending GO, whose buffer keeps its
+                                                valid flag
 ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate recovery completes
 cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
 recovery                                        or ABANDONED is set only when a job is left
@@ -574,6 +598,13 @@ DISCARDn and the TLAST of a fill into buffer    the discard acts in the cycle af
 n                                               phase. A TLAST accepted in that cycle or later
                                                 leaves the buffer valid, and an earlier one is
                                                 discarded
+GO without REUSE for valid buffer n, and        the occasion starts on the fill, and the
+DISCARDn in the directly following transfer     discard has no effect. A DISCARDn in the
+                                                transfer directly before the GO clears the
+                                                valid flag first, and the GO waits for a new
+                                                fill
+first beat held by the valid flag of buffer     the beat is accepted in the second cycle after
+n, and DISCARDn                                 the access phase of the DISCARDn
 DISCARDn in the cycle an occasion on buffer n   the hold does not begin, and the buffer is
 ends with SCAN_LIMIT                            released once rate recovery no longer reads
                                                 it. A DISCARDn one cycle earlier is ignored,

@@ -65,6 +65,7 @@ class bng_top_reg_tests;
       "reg_header", "reg_errors", "counters", "counter_clear": return 1'b1;
       "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race", "ctrl_read": return 1'b1;
       "reset_apb", "ring_resize", "discard_fill", "go_handoff":                        return 1'b1;
+      "reg_access", "fill_status", "go_discard":                                       return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -114,6 +115,9 @@ class bng_top_reg_tests;
       "ring_resize":   t_ring_resize();
       "discard_fill":  t_discard_fill();
       "go_handoff":    t_go_handoff();
+      "reg_access":    t_reg_access();
+      "fill_status":   t_fill_status();
+      "go_discard":    t_go_discard();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
   endtask
@@ -859,9 +863,9 @@ class bng_top_reg_tests;
   endtask
 
   // One beat offered from cycle `offer` until TREADY. TUSER carries the
-  // marker and the buffer, and TKEEP is full.
+  // marker and the buffer, and TKEEP is full unless given.
   task automatic timed_beat(longint unsigned offer, bit marker, bit buffer, bit last,
-                            output longint unsigned taken);
+                            output longint unsigned taken, input bit [7:0] keep = 8'hFF);
     virtual bng_stream_if svif = env.svif;
     if (!env.source.idle()) $fatal(1, "timed beat while the stream source is busy");
     @(negedge svif.clk_i);
@@ -870,7 +874,7 @@ class bng_top_reg_tests;
     svif.tuser = {buffer, marker};
     svif.tlast = last;
     svif.tdata = {rng.next32(), rng.next32()};
-    svif.tkeep = 8'hFF;
+    svif.tkeep = keep;
     forever begin
       #(SettlePs);
       if (svif.tready === 1'b1) break;
@@ -3465,5 +3469,257 @@ class bng_top_reg_tests;
     if ((flags & BNG_END_ABORTED) != 0)
       bng_log::error($sformatf("go_handoff: a GO %0d cycles after the first leaves it with flags %02h", t, flags));
   endtask
+
+  // ==========================================================================
+  // Register rules away from a race
+  // ==========================================================================
+
+  // A refused read returns 0. A CTRL write sets HALT to its own bit 1,
+  // whatever else it carries. An ABORT with no occasion open changes
+  // nothing, and the next GO takes the next number. A read leaves a
+  // counter unchanged.
+  task automatic t_reg_access();
+    int unsigned refused[$] = '{'h074, 'h0FC, 'hFFC, 'h022, 'h1BD};
+    int unsigned value;
+    int unsigned number;
+    longint unsigned access;
+    longint unsigned taken;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+
+    // Refused reads, among them registers of the other build with nonzero reset values
+    if (scan_build) begin
+      refused.push_back(BNG_REG_RNTI0);
+      refused.push_back(BNG_REG_CAND0 + 4 * 47);
+    end else begin
+      refused.push_back(BNG_REG_SCAN_AL_MASK);
+      refused.push_back(BNG_REG_SCAN_START);
+    end
+    foreach (refused[k]) begin
+      apb.read(refused[k], value, 1'b1);
+      if (value != 0) bng_log::error($sformatf("reg_access: refused read of %03h returns %08h", refused[k], value));
+    end
+
+    // HALT follows bit 1 of every CTRL write
+    apb.write(BNG_REG_CTRL, BNG_CTRL_HALT);
+    apb.expect_read(BNG_REG_CTRL, BNG_CTRL_HALT);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
+    apb.expect_read(BNG_REG_CTRL, 0);
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_HALTED);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_HALT | BNG_CTRL_DISCARD1 | BNG_CTRL_ABORT);
+    apb.expect_read(BNG_REG_CTRL, BNG_CTRL_HALT);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_HALTED, BNG_STATUS_HALTED);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
+    apb.expect_read(BNG_REG_CTRL, 0);
+    apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_HALTED);
+
+    // ABORT with nothing open
+    setup_ring_build(64, 0, 0);
+    apb.read(BNG_REG_OCCASION, number);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_ABORT);
+    env.cycles(40);
+    apb.expect_read(BNG_REG_OCCASION, number);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_AXI_IDLE);
+    apb.expect_read(BNG_REG_RING_WR, 0);
+    apb.expect_read(BNG_REG_IRQ_STATUS, 0);
+    apb.expect_read(BNG_REG_CNT_SKIPPED, 0);
+    go_end_only(0, access);
+    wait_ring_wr(1, "end record of the GO after the idle ABORT");
+    drain_build();
+    expect_all_closed("reg_access");
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OCC_DONE);
+
+    // Reads of a counter
+    timed_beat(env.pvif.cycle + 2, 1'b0, 1'b0, 1'b0, taken);
+    env.cycles(4);
+    for (int k = 0; k < 3; k++) apb.expect_read(BNG_REG_CNT_DROPPED, 1);
+    apb.write(BNG_REG_CNT_DROPPED, 32'hFFFF_FFFF);
+    apb.expect_read(BNG_REG_CNT_DROPPED, 0);
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_DROPPED);
+    apb.expect_read(BNG_REG_IRQ_STATUS, 0);
+  endtask
+
+  task automatic wait_ring_wr(int unsigned count, string what);
+    int unsigned wr;
+    longint unsigned limit = env.pvif.cycle + 5000;
+    do apb.read(BNG_REG_RING_WR, wr); while ((wr & BNG_RING_PTR_MASK) != count && env.pvif.cycle < limit);
+    if ((wr & BNG_RING_PTR_MASK) != count)
+      bng_log::error($sformatf("%s: RING_WR reads %05h, %0d expected", what, wr, count));
+  endtask
+
+  function void expect_all_closed(string what);
+    int open = scan_build ? sfw.expected.size() : fw.expected.size();
+    if (open != 0) bng_log::error($sformatf("%s: %0d occasions without an end record", what, open));
+  endfunction
+
+  // ==========================================================================
+  // Fill status
+  // ==========================================================================
+
+  // FILL_LEN, FILL_DONE and VALID across a fill, its discard, a partial
+  // last beat and an overflow, and a first beat held by the valid flag
+  // against the DISCARD that clears it. The discard acts in the cycle after its access phase,
+  // and the held beat is taken in the cycle after that.
+  localparam int DiscardTaken = 2;
+
+  task automatic t_fill_status();
+    int unsigned both = BNG_STATUS_VALID0 | BNG_STATUS_FILL_DONE0 | BNG_STATUS_FILLING0 | BNG_STATUS_OWNED0 |
+        BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1 | BNG_STATUS_FILLING1 | BNG_STATUS_OWNED1;
+    int unsigned length;
+    int unsigned irq;
+    longint unsigned taken;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+
+    // Fill of five beats, then its discard
+    stream_block(4, 1'b0);
+    timed_beat(env.pvif.cycle + 2, 1'b0, 1'b0, 1'b1, taken);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_FILL_LEN0, 40);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID0 | BNG_STATUS_FILL_DONE0, both);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_FILL_DONE0, both);
+    apb.expect_read(BNG_REG_FILL_LEN0, 40);
+
+    // Fill in progress
+    stream_block(3, 1'b0);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_FILLING0, both);
+    apb.read(BNG_REG_FILL_LEN0, length);
+    if (length != 24)
+      bng_log::error($sformatf("fill_status: FILL_LEN0 reads %0d with 24 LLRs of a fill taken", length));
+    timed_beat(env.pvif.cycle + 2, 1'b0, 1'b0, 1'b1, taken);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_FILL_LEN0, 32);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID0 | BNG_STATUS_FILL_DONE0, both);
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
+
+    // TKEEP of the last beat counted by its set bits, none set included
+    for (int k = 0; k < 2; k++) begin
+      bit [7:0] keep = k == 0 ? 8'h00 : 8'h05;
+      timed_beat(env.pvif.cycle + 2, 1'b1, 1'b0, 1'b0, taken);
+      timed_beat(env.pvif.cycle + 2, 1'b0, 1'b0, 1'b1, taken, keep);
+      env.cycles(4);
+      apb.read(BNG_REG_FILL_LEN0, length);
+      bng_log::note($sformatf("fill_status: TKEEP %02h on the TLAST beat gives FILL_LEN0 %0d", keep, length));
+      if (length != 8 + $countones(keep))
+        bng_log::error($sformatf("fill_status: TKEEP %02h on the TLAST beat of a two-beat fill gives FILL_LEN0 %0d",
+                                 keep, length));
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID0 | BNG_STATUS_FILL_DONE0, both);
+      apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
+    end
+
+    // Two beats past the store, OVERFLOW cleared between them
+    stream_block(STORE_LLRS / 8, 1'b1);
+    timed_beat(env.pvif.cycle + 2, 1'b0, 1'b1, 1'b0, taken);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_IRQ_STATUS, BNG_IRQ_OVERFLOW);
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OVERFLOW);
+    apb.expect_read(BNG_REG_IRQ_STATUS, 0);
+    timed_beat(env.pvif.cycle + 2, 1'b0, 1'b1, 1'b1, taken);
+    env.cycles(4);
+    apb.read(BNG_REG_IRQ_STATUS, irq);
+    if (irq != BNG_IRQ_OVERFLOW)
+      bng_log::error($sformatf("fill_status: a second beat past the store leaves IRQ_STATUS %02h", irq));
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OVERFLOW);
+    apb.expect_read(BNG_REG_FILL_LEN1, STORE_LLRS);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_FILL_DONE0 | BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, both);
+
+    // First beat for valid buffer 1 against DISCARD1
+    for (int offset = -4; offset <= 3; offset++) begin
+      longint unsigned access = env.pvif.cycle + 12;
+      longint unsigned earliest = access + longint'(offset > DiscardTaken ? offset : DiscardTaken);
+      fork
+        timed_write(BNG_REG_CTRL, BNG_CTRL_DISCARD1, access);
+        timed_beat(access + longint'(offset), 1'b1, 1'b1, 1'b1, taken);
+      join
+      bng_log::note($sformatf("fill_status: first beat offered %0d cycles after the DISCARD1 access phase, taken after %0d",
+                              offset, int'(taken - access)));
+      if (taken != earliest)
+        bng_log::error($sformatf("fill_status: first beat offered %0d cycles after the DISCARD1 access phase taken after %0d, expected %0d",
+                                 offset, int'(taken - access), int'(earliest - access)));
+      env.cycles(4);
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_FILL_DONE0 | BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, both);
+      apb.expect_read(BNG_REG_FILL_LEN1, 8);
+    end
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+    apb.expect_read(BNG_REG_CNT_DROPPED, 0);
+    apb.expect_read(BNG_REG_CNT_ABANDONED, 0);
+    apb.expect_read(BNG_REG_IRQ_STATUS, 0);
+  endtask
+
+  // ==========================================================================
+  // GO against DISCARD of its buffer
+  // ==========================================================================
+
+  // A GO without REUSE for valid buffer 1, with no job to run, and DISCARD1
+  // in the transfer after it at the smallest spacing and one and two cycles
+  // later. The GO was first, so its occasion starts on the fill and the
+  // discard finds nothing to clear. With DISCARD1 first the valid flag is
+  // gone, and the GO waits for a new fill.
+  task automatic t_go_discard();
+    int unsigned count = 0;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+
+    for (int go_first = 1; go_first >= 0; go_first--) begin
+      for (int gap = 2; gap <= 4; gap++) begin
+        longint unsigned access;
+        longint unsigned taken;
+        int unsigned status;
+        int unsigned rdata;
+        bit error;
+
+        timed_beat(env.pvif.cycle + 2, 1'b1, 1'b1, 1'b1, taken);
+        env.cycles(4);
+        empty_expect(1);
+        access = env.pvif.cycle + 4;
+        if (go_first) begin
+          timed_write(BNG_REG_GO, 1, access);
+          timed_access(1'b1, BNG_REG_CTRL, BNG_CTRL_DISCARD1, access + longint'(gap), rdata, error, 1'b1);
+        end else begin
+          timed_write(BNG_REG_CTRL, BNG_CTRL_DISCARD1, access);
+          timed_access(1'b1, BNG_REG_GO, 1, access + longint'(gap), rdata, error, 1'b1);
+        end
+        if (error) bng_log::error($sformatf("go_discard: second write %0d cycles after the first refused", gap));
+        env.cycles(30);
+        apb.read(BNG_REG_STATUS, status);
+        bng_log::note($sformatf("go_discard: %s first, the other %0d cycles later: STATUS %08h",
+                                go_first ? "GO" : "DISCARD1", gap, status));
+        if ((status & (BNG_STATUS_PENDING | BNG_STATUS_VALID1)) != (go_first ? 0 : BNG_STATUS_PENDING))
+          bng_log::error($sformatf("go_discard: %s first, the other %0d cycles later, leaves STATUS %08h",
+                                   go_first ? "GO" : "DISCARD1", gap, status));
+        if (!go_first) begin
+          apb.expect_read(BNG_REG_RING_WR, count);
+          timed_beat(env.pvif.cycle + 2, 1'b1, 1'b1, 1'b1, taken);
+        end
+        count++;
+        wait_ring_wr(count, "go_discard");
+        drain_build();
+        expect_all_closed("go_discard");
+      end
+    end
+  endtask
+
+  // The expectation of a GO without REUSE while the live registers hold
+  // their reset values, which give no job, on a one-beat fill
+  function void empty_expect(int buffer);
+    if (scan_build) begin
+      bng_scan_cfg cfg = new();
+      bng_scan_expect occ = new(sfw.occasion + 1, buffer, cfg, null, 8, 0);
+      occ.predict();
+      sfw.expected.push_back(occ);
+      sfw.occasion = (sfw.occasion + 1) % 65536;
+    end else begin
+      bng_occ_cfg cfg = new();
+      bng_expect occ = new(fw.occasion + 1, buffer, cfg, null, 8, 0);
+      occ.predict();
+      fw.expected.push_back(occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+    end
+  endfunction
 
 endclass

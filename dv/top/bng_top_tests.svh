@@ -152,6 +152,7 @@ class bng_top_tests;
       "neg_margin":      t_neg_margin();
       "abort_at_start":  t_abort_at_start();
       "first_beat_start": t_first_beat_start();
+      "go_at_start":     t_go_at_start();
       default:           $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -1769,6 +1770,9 @@ class bng_top_tests;
     end
 
     edge_at = sweep_edge("abort_at_start", cancelled, 1'b0);
+    if (edge_at != 0)
+      bng_log::error($sformatf("abort_at_start: the pending GO is cancelled from TLAST %0d, not from the ABORT access cycle",
+                               edge_at));
     bng_log::note($sformatf("abort_at_start: the pending GO starts with TLAST up to %0d cycles after the ABORT access phase and is cancelled from %0d",
                             edge_at - 1, edge_at));
   endtask
@@ -1846,9 +1850,118 @@ class bng_top_tests;
     end
 
     edge_at = sweep_edge("first_beat_start", fill_won, 1'b1);
+    if (edge_at != 3)
+      bng_log::error($sformatf("first_beat_start: the last first beat that wins is %0d cycles after the GO access phase, not 2",
+                               edge_at - 1));
     bng_log::note($sformatf("first_beat_start: a first beat up to %0d cycles after the reuse GO access phase wins",
                             edge_at - 1));
     fw.check_counters();
+  endtask
+
+  // As abort_at_start, with a reuse GO for buffer 0 in place of the ABORT.
+  // A GO that acts in or before the cycle the start is decided cancels the
+  // pending GO, which leaves buffer 1 valid, and abandons the running
+  // occasion itself. One that acts in the cycle the start takes effect or
+  // later finds the pending occasion started: it abandoned the running one
+  // and is abandoned in turn before it issues a job, and buffer 1 is
+  // consumed. The GO acts in the cycle after its access phase and the start
+  // is decided in the cycle after the TLAST, so the TLAST of the access
+  // cycle is the last that cancels. The reuse occasion runs exactly.
+  task automatic t_go_at_start();
+    bng_occ_cfg run_cfg = cfg_base(24);
+    bng_occ_cfg new_cfg = cfg_base(8);
+    bng_image run_image = image_noise(run_cfg);
+    bng_image new_image = image_noise(new_cfg);
+    int beats = (new_image.llr.size() + 7) / 8;
+    int stop_flags = BNG_END_ABANDONED | BNG_END_ABORTED;
+    bit cancelled[int];
+    int edge_at;
+    setup();
+    for (int i = 0; i < 24; i++) run_cfg.set_cand(i, i, 0, 'b0011);
+    run_image.place_cand(run_cfg, 23, 0, RntiUe, 841);
+    for (int i = 0; i < 4; i++) new_cfg.set_cand(i, 2 * i, 1, 'b0001);
+    new_image.place_cand(new_cfg, 0, 0, RntiUe, 842);
+    run_image.place_cand(new_cfg, 1, 0, RntiUe, 843);
+
+    for (int offset = -6; offset <= 6; offset++) begin
+      bng_expect run_occ;
+      bng_expect new_occ;
+      bng_expect reuse_occ;
+      bng_fill request;
+      record_t run_end;
+      record_t new_end;
+      longint unsigned offer;
+      longint unsigned access;
+      longint unsigned first_taken;
+      longint unsigned last_taken;
+      int unsigned status;
+      int tlast;
+      bit was_cancelled;
+
+      env.fill_wait(0, run_image, request);
+      fw.go(run_cfg, 0, run_image, fill_len(run_image), 1'b0, run_occ);
+      run_occ.exact = 1'b0;
+      fw.go(new_cfg, 1, new_image, fill_len(new_image), 1'b0, new_occ);
+      fw.stop_service();
+      reuse_occ = new(fw.occasion + 1, 0, new_cfg, run_image, fill_len(run_image), BNG_END_REUSED);
+      reuse_occ.predict();
+      fw.expected.push_back(reuse_occ);
+      fw.occasion = (fw.occasion + 1) % 65536;
+
+      offer = env.pvif.cycle + 10;
+      access = offer + longint'(beats - 1 - offset);
+      fork
+        timed_write(BNG_REG_GO, BNG_GO_REUSE, access);
+        timed_fill(1, new_image, offer, first_taken, last_taken);
+      join
+      tlast = int'(last_taken) - int'(access);
+      wait_end_records(run_occ, new_occ, run_end, new_end);
+      fw.status(status);
+
+      was_cancelled = (end_flags(new_end) & BNG_END_CANCELLED) != 0;
+      if (cancelled.exists(tlast) && cancelled[tlast] != was_cancelled)
+        bng_log::error($sformatf("go_at_start: TLAST %0d cycles after the GO gives two outcomes", tlast));
+      cancelled[tlast] = was_cancelled;
+      bng_log::note($sformatf("go_at_start: TLAST %0d cycles after the GO access phase: pending GO %s, end flags %02h and %02h, %0d decodes of the pending occasion",
+                              tlast, was_cancelled ? "cancelled" : "started", end_flags(run_end),
+                              end_flags(new_end), new_end[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK));
+      if (was_cancelled != (tlast >= 0))
+        bng_log::error($sformatf("go_at_start: TLAST %0d cycles after the GO access phase, pending GO %s, expected %s",
+                                 tlast, was_cancelled ? "cancelled" : "started",
+                                 tlast >= 0 ? "cancelled" : "started"));
+      if ((end_flags(run_end) & stop_flags) != BNG_END_ABANDONED)
+        bng_log::error($sformatf("go_at_start: TLAST at %0d, the running occasion ends with flags %02h, not ABANDONED alone",
+                                 tlast, end_flags(run_end)));
+      if (was_cancelled) begin
+        new_occ.cancel();
+        if ((status & BNG_STATUS_VALID1) == 0)
+          bng_log::error($sformatf("go_at_start: GO cancelled with TLAST at %0d, but buffer 1 lost its valid flag (STATUS %08h)",
+                                   tlast, status));
+      end else begin
+        new_occ.exact = 1'b0;
+        if ((end_flags(new_end) & stop_flags) != BNG_END_ABANDONED ||
+            (new_end[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK) != 0)
+          bng_log::error($sformatf("go_at_start: pending occasion started with TLAST at %0d, but ends with flags %02h and %0d decodes, not ABANDONED before its first job",
+                                   tlast, end_flags(new_end), new_end[BNG_END_W_COUNTS] & BNG_END_DECODES_MASK));
+        if ((status & BNG_STATUS_VALID1) != 0)
+          bng_log::error($sformatf("go_at_start: pending occasion started with TLAST at %0d, but buffer 1 is still valid (STATUS %08h)",
+                                   tlast, status));
+      end
+
+      fw.serve = 1'b1;
+      fw.wait_closed(occasion_timeout);
+      expect_detections(reuse_occ, 1);
+      if (was_cancelled) apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+      env.cycles(4);
+      apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_BUSY | BNG_STATUS_PENDING | BNG_STATUS_VALID1);
+    end
+
+    edge_at = sweep_edge("go_at_start", cancelled, 1'b0);
+    if (edge_at != 0)
+      bng_log::error($sformatf("go_at_start: the pending GO is cancelled from TLAST %0d, not from the GO access cycle",
+                               edge_at));
+    bng_log::note($sformatf("go_at_start: the pending GO starts with TLAST up to %0d cycles after the GO access phase and is cancelled from %0d",
+                            edge_at - 1, edge_at));
   endtask
 
 endclass
