@@ -575,14 +575,12 @@ follows the accepted TLAST of the pending       with ABORTED before it issues a 
 GO's buffer by one cycle                        skipped and its buffer consumed. An ABORT whose
                                                 access phase is in the TLAST cycle or earlier
                                                 cancels the pending GO as in the row above
-GO in the cycle a decided start takes           the start stands, and the occasion it replaced
-effect, which is the GO whose access phase      ends with ABANDONED. The GO becomes pending. If
-follows the accepted TLAST of the pending       it can start at once, it abandons the new
-GO's buffer by one cycle                        occasion before that issues a job, every job
-                                                skipped and its buffer consumed. A GO whose
-                                                access phase is in the TLAST cycle or earlier
-                                                cancels the pending GO, whose buffer keeps its
-                                                valid flag
+GO in the cycle a decided start takes           the start stands, the new occasion consumes its
+effect, which is the GO whose access phase      buffer, and the occasion it replaced ends with
+follows the accepted TLAST of the pending       ABANDONED. The GO then becomes pending behind
+GO's buffer by one cycle                        the new occasion. A GO whose access phase is in
+                                                the TLAST cycle or earlier cancels the pending
+                                                GO, whose buffer keeps its valid flag
 ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate recovery completes
 cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
 recovery                                        or ABANDONED is set only when a job is left

@@ -257,6 +257,33 @@ go_handoff          a reuse GO swept over the job hand-offs of the replayed
                     found by bisection must give both outcomes
                     (GoStartAtHandoff counts the GO acting in the cycle of a
                     hand-off)
+reg_access          refused reads (unmapped, misaligned and the other build's
+                    registers) returning 0, HALT following bit 1 of every CTRL
+                    write that carries ABORT or DISCARD, an ABORT with no
+                    occasion open changing nothing before a GO that must take
+                    the next occasion number, and repeated reads of a counter
+                    leaving it unchanged
+fill_status         STATUS and FILL_LEN during a fill (FILLING set, FILL_DONE
+                    clear, the LLRs accepted so far), after TLAST and after a
+                    DISCARD (valid flag cleared, FILL_DONE and FILL_LEN kept),
+                    a TLAST beat with TKEEP 0x00 and 0x05 counted by its set
+                    bits, OVERFLOW set again by a second beat past 16,384 LLRs
+                    after a clear, and a first beat held by the valid flag of
+                    buffer 1 offered from 4 cycles before to 3 after a DISCARD1
+                    access phase, which must be taken in the second cycle after
+                    it or when offered if later
+go_discard          GO without REUSE for valid buffer 1, with no job to run,
+                    and DISCARD1 in a later transfer at the smallest spacing
+                    and one and two cycles later, which must leave the occasion
+                    started on the fill, and the two writes in the other order,
+                    which must leave the GO pending until a new fill
+discard_owned       DISCARD1 from 2 to 40 cycles after the GO of a short
+                    occasion on buffer 1, with the first beat of the next fill
+                    into buffer 1 offered in the same cycle. The occasion and
+                    the next one on the waiting fill must match the model
+                    exactly, the fill must end valid with its whole length, and
+                    at least one discard must act while the buffer is owned
+                    (its first beat taken after the cycle the discard acts)
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached in simulation, because the
@@ -366,13 +393,23 @@ abort_at_start      ABORT against the TLAST that lets a pending GO start while a
                     running occasion is ABORTED and the buffer stays valid. From
                     the cycle the start takes effect the running occasion is
                     ABANDONED only, the new one ABORTED and the buffer consumed.
-                    The outcome must change exactly once over the sweep
+                    The outcome must change exactly once over the sweep, with
+                    the first cancel at a TLAST in the ABORT access cycle
 first_beat_start    reuse GO against the first beat of a fill into the same
                     buffer, the beat swept from 6 cycles before to 6 after the
                     access phase. A beat taken by the deciding cycle wins and the
                     occasion searches the new fill after its TLAST. A later beat
                     waits while the old fill is searched. The records show which
-                    fill was searched, and the outcome must change exactly once
+                    fill was searched, and the outcome must change exactly once,
+                    the last beat that wins being offered two cycles after the
+                    access phase
+go_at_start         a reuse GO for the running buffer against the TLAST that lets a
+                    pending GO start, TLAST swept from 6 cycles before to 6 after
+                    the access phase. A TLAST in the access cycle or later must
+                    leave the pending GO cancelled and its buffer valid, and an
+                    earlier one must leave it started and then abandoned before its
+                    first job, its buffer consumed. The running occasion ends
+                    ABANDONED and the reuse occasion matches the model
 latency             occasion latency, four occasions of 48 N = 512 decodes
 ==================  ===============================================================
 
@@ -640,7 +677,7 @@ Cover point               Condition                                     Intended
 ========================  ============================================  ==================
 CoverFirstBeatWins        first beat of a fill for the pending buffer   first_beat_start
                           in the cycle its start is decided
-CoverGoAtStart            GO written in the cycle a decided start       go_go_go
+CoverGoAtStart            GO written in the cycle a decided start       go_at_start
                           takes effect
 CoverAbortAtStart         ABORT in the cycle a decided start takes      abort_at_start
                           effect

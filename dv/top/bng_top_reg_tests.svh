@@ -65,7 +65,7 @@ class bng_top_reg_tests;
       "reg_header", "reg_errors", "counters", "counter_clear": return 1'b1;
       "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race", "ctrl_read": return 1'b1;
       "reset_apb", "ring_resize", "discard_fill", "go_handoff":                        return 1'b1;
-      "reg_access", "fill_status", "go_discard":                                       return 1'b1;
+      "reg_access", "fill_status", "go_discard", "discard_owned":                      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -118,6 +118,7 @@ class bng_top_reg_tests;
       "reg_access":    t_reg_access();
       "fill_status":   t_fill_status();
       "go_discard":    t_go_discard();
+      "discard_owned": t_discard_owned();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
   endtask
@@ -3721,5 +3722,64 @@ class bng_top_reg_tests;
       fw.occasion = (fw.occasion + 1) % 65536;
     end
   endfunction
+
+  // ==========================================================================
+  // DISCARD against a running search
+  // ==========================================================================
+
+  // DISCARD1 is written t cycles after the GO of an occasion on buffer 1,
+  // with the first beat of the next fill into buffer 1 offered in the same
+  // cycle. A buffer that is owned or filling ignores the discard, so the
+  // occasion must search its own fill exactly, and the next fill must wait
+  // for the release, stay valid and be searched exactly by the GO after it.
+  // A first beat taken after the cycle the discard acts shows that the
+  // buffer was owned then, and some trials must show it.
+  task automatic t_discard_owned();
+    int delays[$] = '{2, 3, 4, 5, 6, 8, 10, 12, 16, 20, 24, 32, 40};
+    int owned = 0;
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+    void'(meet_image(5100));
+    meet_config();
+
+    foreach (delays[k]) begin
+      bng_image current = meet_image(5200 + k);
+      bng_image next = meet_image(5300 + k);
+      longint unsigned access;
+      longint unsigned first_taken;
+      longint unsigned last_taken;
+      int unsigned rdata;
+      bit error;
+      int detections;
+
+      discard_beats(1, current, env.pvif.cycle + 2, first_taken, last_taken);
+      env.cycles(4);
+      access = env.pvif.cycle + 4;
+      meet_go(1, 1'b0, current, current.llr.size(), access, 1'b1, detections);
+      if (detections != 1) $fatal(1, "discard_owned: the model predicts %0d detections, the test was built for 1",
+                                  detections);
+      fork
+        timed_access(1'b1, BNG_REG_CTRL, BNG_CTRL_DISCARD1, access + longint'(delays[k]), rdata, error, 1'b1);
+        discard_beats(1, next, access + longint'(delays[k]), first_taken, last_taken);
+      join
+      if (error) bng_log::error($sformatf("discard_owned: DISCARD1 %0d cycles after the GO refused", delays[k]));
+      if (first_taken > access + longint'(delays[k]) + 1) owned++;
+      bng_log::note($sformatf("discard_owned: DISCARD1 %0d cycles after the GO access phase, next first beat taken after %0d",
+                              delays[k], int'(first_taken - access)));
+      meet_wait($sformatf("occasion with DISCARD1 %0d cycles after its GO", delays[k]));
+      env.cycles(4);
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1,
+                      BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1 | BNG_STATUS_FILLING1 | BNG_STATUS_OWNED1 |
+                      BNG_STATUS_PENDING | BNG_STATUS_BUSY);
+      apb.expect_read(BNG_REG_FILL_LEN1, next.llr.size());
+      meet_go(1, 1'b0, next, next.llr.size(), env.pvif.cycle + 2, 1'b1, detections);
+      meet_wait("occasion on the fill after the discard");
+    end
+    if (owned == 0) bng_log::error("discard_owned: no DISCARD1 acted while the search owned buffer 1");
+    bng_log::note($sformatf("discard_owned: %0d of %0d discards acted while buffer 1 was owned", owned,
+                            delays.size()));
+  endtask
 
 endclass

@@ -1863,8 +1863,9 @@ class bng_top_tests;
   // pending GO, which leaves buffer 1 valid, and abandons the running
   // occasion itself. One that acts in the cycle the start takes effect or
   // later finds the pending occasion started: it abandoned the running one
-  // and is abandoned in turn before it issues a job, and buffer 1 is
-  // consumed. The GO acts in the cycle after its access phase and the start
+  // and is abandoned in turn by the reuse GO, before it issues a job
+  // because decodes of the running occasion are still in flight, and
+  // buffer 1 is consumed. The GO acts in the cycle after its access phase and the start
   // is decided in the cycle after the TLAST, so the TLAST of the access
   // cycle is the last that cancels. The reuse occasion runs exactly.
   task automatic t_go_at_start();

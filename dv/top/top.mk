@@ -29,7 +29,7 @@ TOP_RUNS          = $(TOP_TESTS) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SE
 # them with its own tests in place of the ue occasion tests
 TOP_REG_TESTS  := reg_header reg_errors counters counter_clear irq_clear ring_race ctrl_race halt_pressure \
                   go_race ctrl_read reset_apb ring_resize discard_fill go_handoff \
-                  reg_access fill_status go_discard
+                  reg_access fill_status go_discard discard_owned
 TOP_SCAN_TESTS := scan_rnti scan_threshold scan_limit scan_noise scan_new_occasion scan_reset \
                   scan_reset_first scan_reset_held
 ifeq ($(VARIANT),scan)
