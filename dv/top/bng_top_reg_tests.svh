@@ -3629,8 +3629,9 @@ class bng_top_reg_tests;
 
     // First beat for valid buffer 1 against DISCARD1
     for (int offset = -4; offset <= 3; offset++) begin
+      int wait_for = offset > DiscardTaken ? offset : DiscardTaken;
       longint unsigned access = env.pvif.cycle + 12;
-      longint unsigned earliest = access + longint'(offset > DiscardTaken ? offset : DiscardTaken);
+      longint unsigned earliest = access + longint'(wait_for);
       fork
         timed_write(BNG_REG_CTRL, BNG_CTRL_DISCARD1, access);
         timed_beat(access + longint'(offset), 1'b1, 1'b1, 1'b1, taken);
@@ -3666,7 +3667,8 @@ class bng_top_reg_tests;
     quiet_memory();
     setup_ring_build(64, 0, 0);
 
-    for (int go_first = 1; go_first >= 0; go_first--) begin
+    for (int order = 0; order < 2; order++) begin
+      bit go_first = order == 0;
       for (int gap = 2; gap <= 4; gap++) begin
         longint unsigned access;
         longint unsigned taken;

@@ -1897,6 +1897,7 @@ class bng_top_tests;
       longint unsigned last_taken;
       int unsigned status;
       int tlast;
+      int lead;
       bit was_cancelled;
 
       env.fill_wait(0, run_image, request);
@@ -1909,8 +1910,9 @@ class bng_top_tests;
       fw.expected.push_back(reuse_occ);
       fw.occasion = (fw.occasion + 1) % 65536;
 
+      lead = beats - 1 - offset;
       offer = env.pvif.cycle + 10;
-      access = offer + longint'(beats - 1 - offset);
+      access = offer + longint'(lead);
       fork
         timed_write(BNG_REG_GO, BNG_GO_REUSE, access);
         timed_fill(1, new_image, offer, first_taken, last_taken);
