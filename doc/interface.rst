@@ -28,7 +28,9 @@ BUILD_SCAN the default of Build.
 The block has one clock and one asynchronous active-low reset. The table below
 lists the ports of bng_top and the value of each output while reset is applied
 and until the synchronized reset is released, at the third rising clock edge
-after rst_ni rises.
+after rst_ni rises. rst_ni acts asynchronously on every flop, so it needs no
+running clock and no minimum number of cycles, only the flops' minimum reset
+pulse width of the target library.
 
 =================  ===  =====  ==============================================  ========
 Port               Dir  Width  Function                                        In reset
@@ -251,7 +253,10 @@ CANDi               15:12    RW    size mask, bit s selects SIZEs, 0 unused
 ==================  =======  ====  ============================================
 
 Every CTRL write sets HALT to its bit 1, so a write of ABORT or DISCARDn that
-must leave the DMA halted sets HALT as well.
+must leave the DMA halted sets HALT as well. ABORT and DISCARDn written
+together act as if each were written alone in the same cycle. DISCARDn sees
+the buffer as it stood before the ABORT, so it has no effect on the buffer of
+the occasion that the ABORT stops, which holds no valid fill at that time.
 
 irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered, so it follows an
 event or a write of IRQ_ENABLE by one cycle.
@@ -309,8 +314,12 @@ set and names the buffer in TUSER bit 1, and its last beat has TLAST. TUSER is
 read on the first beat only. LLRs are saturated to [-31, +31] and stored. The
 fill's length is 8 LLRs per beat, and on the TLAST beat the number of set TKEEP
 bits, which may be 0. The count ignores where the bits lie, so a source with k
-LLRs in its last beat must set TKEEP bits 0 to k - 1. TKEEP is ignored on other
-beats. While a fill runs, FILLINGn is set, FILL_DONEn is clear and FILL_LENn
+LLRs in its last beat must set TKEEP bits 0 to k - 1. LLR j of a beat is always
+stored at position 8 x beat + j, and positions at or past the fill's length
+are never decoded. TKEEP is ignored on other beats. s_axis_tready_o depends on
+s_axis_tuser_i of the same beat (a first beat for a buffer that is owned or
+valid is not taken), so a source must hold TUSER stable while TVALID is high,
+as AXI4-Stream requires, and must not derive TVALID or TUSER from TREADY. While a fill runs, FILLINGn is set, FILL_DONEn is clear and FILL_LENn
 gives the LLRs accepted so far. At TLAST the buffer becomes valid and
 FILL_DONE is set.
 
@@ -461,8 +470,9 @@ A GO without REUSE waits for a new fill, which the hold would stall, so it
 releases the hold when it is accepted. For the same reason an occasion that
 ends with SCAN_LIMIT while a GO without REUSE for its buffer is pending leaves
 the buffer free. CTRL.ABORT, a cancelled GO and a GO for the other buffer leave
-a hold in place. A release shows in STATUS.OWNEDn from the cycle after the
-write, unless rate recovery still reads the buffer. Firmware that will not
+a hold in place. A release shows in STATUS.OWNEDn from the second cycle
+after the write's access phase, as every GO or CTRL write does (section 3),
+unless rate recovery still reads the buffer. Firmware that will not
 continue a search must write DISCARDn or a GO without REUSE before the next
 fill into that buffer can complete.
 
@@ -470,6 +480,11 @@ fill into that buffer can complete.
 --------
 
 Record r is written to RING_BASE + 64 x RING_WR as one 4-beat INCR burst.
+The address and data channels run on their own, so the first data beat of a
+burst can be offered in the cycle of its address or, with AWREADY low, before
+it, and the slave must accept write data ahead of its address. At most four
+bursts are outstanding, counted from the start of a burst to its write
+response.
 RING_WR advances, with its wrap bit toggling at RING_SIZE, when the write
 response returns. The ring is full when the unread count, RING_WR - RING_RD
 counting the wrap bits, equals RING_SIZE. While full the DMA waits. Results

@@ -220,7 +220,7 @@ weakness found by a test or by reasoning.
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
 | Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation, but none of them has been shown to fail on a planted fault in simulation. |
-| Untested concurrent request | A first beat in the cycle an occasion releases its buffer has no top-level test, because no port shows that release. The ownership proof covers it. A first beat against a DISCARDn that clears a valid flag is tested in fill_status. |
+| Untested concurrent request | A first beat in the cycle an occasion releases its buffer has no top-level test, because no port shows that release. The ownership proof covers it. A first beat against a DISCARDn that clears a valid flag is tested in fill_status. ABORT and DISCARDn in one CTRL write (Bingen-SCL Interface, section 3) have no test of their own.
 | Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count. Cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was is not checked. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
