@@ -74,7 +74,8 @@ test-sched-scan         scan scheduler (tb_sched_scan) against a reference
                         a GO without reuse)
 test-top                top-level tests on the two-core build, listed in sections
                         2.1 and 3, and the random occasion test (scan_rnti in the
-                        scan build) on ten more fixed seeds (1 to 6 and 8 to 11)
+                        scan build) on twelve more fixed seeds (1 to 6, 8 to 11,
+                        17 and 21)
 ======================  ===========================================================
 
 2.1 Register, Counter and Scan Tests
@@ -153,8 +154,12 @@ scan_rnti           codewords of random RNTIs at random positions, sizes,
                     masks, CCE_LLRS and CORESETs, recovered RNTIs and records.
                     A round whose drawn configuration leaves no position where
                     a codeword fits is drawn again, up to 20 times, and the
-                    test stops with an error if none fits. It runs at SEED
-                    and at the ten seeds of random
+                    test stops with an error if none fits. A round that ends
+                    with SCAN_LIMIT must leave STATUS.OWNEDn set, and it is
+                    continued by reuse GOs from the first position not
+                    searched until the order ends, after which OWNEDn must be
+                    clear. Seeds 17 and 21 reach this case. It runs at SEED
+                    and at the twelve seeds of random
 scan_threshold      one codeword of margin m searched with SCAN_THRESHOLD at m,
                     m + 1, m - 1, 0 and 32,767
 scan_limit          135-CCE CORESET of 259 positions: SCAN_LIMIT, skipped
@@ -352,7 +357,8 @@ saturated           all-saturated stream LLRs
 payload_sizes       A = 12, 13, 139 and 140
 big_e               E above 2N at AL 16
 rm_boundary         both sides of the puncturing and shortening choice
-random              random occasions, at SEED and at seeds 1 to 6 and 8 to 11
+random              random occasions, at SEED and at seeds 1 to 6, 8 to 11, 17
+                    and 21
 stale_fill          GO before the first beat of its fill, and GO with REUSE
 abandon_idle        abandonment while rate recovery is idle
 all_invalid         an occasion with no valid job, then a fill of its buffer

@@ -139,15 +139,24 @@ class bng_top_scan_tests;
     end
   endtask
 
-  // The model must find every noiseless planted codeword, or the occasion
-  // does not test what it was built for
-  function void expect_recovered(bng_scan_expect occ, int unsigned positions[$], int rntis[$]);
+  // The model must find every noiseless planted codeword in one of the
+  // occasions that searched the fill, or they do not test what they were
+  // built for
+  function void expect_recovered(bng_scan_expect sweep[$], int unsigned positions[$], int rntis[$]);
     foreach (positions[k]) begin
-      int j = occ.job_of(positions[k]);
-      if (j < 0 || !occ.detected[j] || occ.rnti[j] != rntis[k])
-        $fatal(1, "%s: the model does not recover RNTI %04h at %s", occ.name(), rntis[k],
+      bit found = 1'b0;
+      foreach (sweep[i]) begin
+        int j = sweep[i].job_of(positions[k]);
+        if (j >= 0 && sweep[i].detected[j] && sweep[i].rnti[j] == rntis[k]) found = 1'b1;
+      end
+      if (!found)
+        $fatal(1, "%s: the model does not recover RNTI %04h at %s", sweep[0].name(), rntis[k],
                bng_scan_cfg::pos_name(positions[k]));
     end
+  endfunction
+
+  function bit scan_limited(bng_scan_expect occ);
+    return (occ.end_words[BNG_END_W_COUNTS] & (BNG_END_SCAN_LIMIT << BNG_END_FLAGS_SHIFT)) != 0;
   endfunction
 
   task automatic check_scan_reset_values();
@@ -169,7 +178,11 @@ class bng_top_scan_tests;
 
   // Random CORESETs, sizes and masks, with codewords of random RNTIs at
   // positions that do not share CCEs. A draw on which no codeword fits,
-  // because no reachable position has E >= A + 24, is drawn again.
+  // because no reachable position has E >= A + 24, is drawn again. A round
+  // whose occasion ends with SCAN_LIMIT holds its buffer, so it is continued
+  // with REUSE from the first position not searched until the order is
+  // exhausted, as firmware sweeping the CORESET would. The last occasion
+  // releases the buffer for the next fill into it.
   localparam int RntiDraws = 20;
 
   task automatic t_rnti();
@@ -178,8 +191,11 @@ class bng_top_scan_tests;
       bng_scan_cfg cfg;
       bng_image image;
       bng_scan_expect occ;
+      bng_scan_expect sweep[$];
       int unsigned planted[$];
+      int unsigned order[$];
       int rntis[$];
+      int buffer = round % 2;
       int draw = 0;
 
       while (planted.size() == 0) begin
@@ -189,10 +205,41 @@ class bng_top_scan_tests;
         draw++;
         rnti_draw(cfg, image, planted, rntis);
       end
+      cfg.order(order);
 
-      occasion(cfg, image, round % 2, occ);
-      expect_recovered(occ, planted, rntis);
+      occasion(cfg, image, buffer, occ);
+      sweep.push_back(occ);
+      check_owned(occ, round);
+
+      // Continuation of a held buffer
+      while (scan_limited(occ)) begin
+        if (sweep.size() >= order.size() / BNG_SCAN_JOBS + 1)
+          $fatal(1, "scan_rnti: round %0d still ends with SCAN_LIMIT after %0d occasions on %0d positions", round,
+                 sweep.size(), order.size());
+        cfg.start = occ.end_words[BNG_END_W_SCAN_NEXT] & BNG_SCAN_POS_MASK;
+        sfw.go(cfg, buffer, image, fill_len(image), 1'b1, occ);
+        sfw.wait_closed(occasion_timeout);
+        sweep.push_back(occ);
+        check_owned(occ, round);
+      end
+      if (sweep.size() > 1)
+        bng_log::note($sformatf("scan_rnti: round %0d held buffer %0d and took %0d occasions", round, buffer,
+                                sweep.size()));
+
+      expect_recovered(sweep, planted, rntis);
     end
+  endtask
+
+  // The buffer stays owned after SCAN_LIMIT and is free after any other end
+  task automatic check_owned(bng_scan_expect occ, int round);
+    int unsigned owned = occ.buffer == 0 ? BNG_STATUS_OWNED0 : BNG_STATUS_OWNED1;
+    int unsigned valid = occ.buffer == 0 ? BNG_STATUS_VALID0 : BNG_STATUS_VALID1;
+    int unsigned status;
+    bit held = scan_limited(occ);
+    apb.read(BNG_REG_STATUS, status);
+    if ((status & (owned | valid | BNG_STATUS_BUSY | BNG_STATUS_PENDING)) != (held ? owned : 0))
+      bng_log::error($sformatf("scan_rnti: round %0d, STATUS %08h after %s, expected buffer %0d %s", round, status,
+                               occ.name(), occ.buffer, held ? "held" : "free"));
   endtask
 
   // One configuration and image, with up to six codewords planted

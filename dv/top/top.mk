@@ -21,7 +21,7 @@ TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated
              neg_margin abort_at_start first_beat_start go_at_start
 
 # The random occasion test of each build also runs on these fixed seeds
-TOP_RANDOM_SEEDS := 1 2 3 4 5 6 8 9 10 11
+TOP_RANDOM_SEEDS := 1 2 3 4 5 6 8 9 10 11 17 21
 TOP_RANDOM_TEST   = $(if $(filter scan,$(VARIANT)),scan_rnti,random)
 TOP_RUNS          = $(TOP_TESTS) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS))
 
