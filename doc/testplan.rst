@@ -158,8 +158,9 @@ scan_rnti           codewords of random RNTIs at random positions, sizes,
                     with SCAN_LIMIT must leave STATUS.OWNEDn set, and it is
                     continued by reuse GOs from the first position not
                     searched until the order ends, after which OWNEDn must be
-                    clear. Seeds 17 and 21 reach this case. It runs at SEED
-                    and at the twelve seeds of random
+                    clear. Seeds 1 and 2 reach this case on buffer 1, and
+                    seeds 17 and 21 on buffer 0, which a later round fills
+                    again. It runs at SEED and at the twelve seeds of random
 scan_threshold      one codeword of margin m searched with SCAN_THRESHOLD at m,
                     m + 1, m - 1, 0 and 32,767
 scan_limit          135-CCE CORESET of 259 positions: SCAN_LIMIT, skipped
