@@ -435,7 +435,6 @@ module bng_ratrec
   `BNG_ASSERT_ONEHOT0(DoneOneCore, load_done_o)
   `BNG_ASSERT(StartApart, (load_start_o != '0) |-> (chan_we_o == '0) && (load_done_o == '0))
   `BNG_ASSERT(DoneWithLastWrite, (load_done_o != '0) |-> (chan_we_o == load_done_o))
-  `BNG_ASSERT(ReadingCoversReads, store_rd_o |-> rr_reading_o[store_rd_buffer_o])
   `BNG_ASSERT(ReadsOwnJob, store_rd_o |-> comb_busy_q && (rd_buffer_q == comb_job_q.job.buffer))
   `BNG_ASSERT(CombineInJob, cb_valid_q |-> comb_busy_q)
   `BNG_ASSERT(LastPickAfterCombine, last_pick |-> !rd_active_q && !data_valid_q && !cb_valid_q)

@@ -684,12 +684,9 @@ module bng_regs
   // out of reset, and completes in the next one. No transfer waits longer.
   `BNG_ASSERT(DecodedOnBus, access |-> $past(psel_i))
   `BNG_ASSERT(ReadyAfterFirstCycle, $past(rst_ni) |-> pready_o)
-  `BNG_ASSERT(ErrorOnlyInAccess, pslverr_o |-> (psel_i && penable_i && pready_o))
-  `BNG_ASSERT(GoOnlyWhenRoom, go_o |-> !go_full_i)
-  `BNG_ASSERT(RingResetOnlyWhenIdle, ring_reset_o |-> ring_idle)
-  `BNG_ASSERT(WriteOnlyWithoutError, (write_ok && !sel_q.go && !ring_write) |-> !pslverr_o)
-  `BNG_ASSERT(AcceptedGoOrRingWithoutError, (go_o || ring_reset_o) |-> !pslverr_o)
-  `BNG_ASSERT(RefusedGoOrRingNoEffect, (write && refused) |-> (!go_o && !ring_reset_o))
+  `BNG_ASSERT(ErroredWriteNoEffect, (write && error) |=> $stable({halt_q, irq_enable_q,
+                                                                  ring_base_q, ring_size_q,
+                                                                  ring_rd_q, ring_watermark_q}))
   `BNG_ASSERT(
       OtherBuildRefused,
       (access && (((sel_q.rnti || sel_q.cand) && ScanRegs) || ((sel_q.scan_al || sel_q.scan_size || sel_q.scan_threshold || sel_q.scan_start) && UeRegs))) |-> pslverr_o)

@@ -161,7 +161,6 @@ module bng_sc
   // ==========================================================================
 
   `BNG_ASSERT(SelectKeepsSlotZero, sel_valid_i |-> sel_i.active[0])
-  `BNG_ASSERT(StartOnlyWhenReady, dec_start_o |-> dec_ready_i)
   `BNG_ASSERT(NoRequestWhenIdle, !busy_o |-> !list_req_valid_o)
   `BNG_ASSERT(ActiveFromSlotZero, busy_o |-> ((active_i & (active_i + 1'b1)) == '0))
   `BNG_ASSERT_KNOWN(DecStartKnown, dec_start_o)

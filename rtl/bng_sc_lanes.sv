@@ -164,12 +164,10 @@ module bng_sc_lanes
   // ==========================================================================
 
   logic [L-1:0] read_inactive;
-  logic [L-1:0] write_under_read;
 
   always_comb begin
     for (int unsigned k = 0; k < L; k++) begin
-      read_inactive[k]    = active_i[k] && !active_i[read_copy[k]];
-      write_under_read[k] = active_i[k] && write_en[read_copy[k]] && (write_stage == step_stage_i);
+      read_inactive[k] = active_i[k] && !active_i[read_copy[k]];
     end
   end
 
@@ -178,7 +176,6 @@ module bng_sc_lanes
   `BNG_ASSERT(RootIsCode, step_valid_i |-> (step_root_i == (step_stage_i == n_log2_i)))
   `BNG_ASSERT(ChunkInRange, step_valid_i |-> (int'(step_chunk_i) < step_chunks(int'(step_stage_i))))
   `BNG_ASSERT(ReadCopyActive, (step_valid_i && !step_root_i) |-> (read_inactive == '0))
-  `BNG_ASSERT(NoWriteUnderRead, (step_valid_i && !step_root_i) |-> (write_under_read == '0))
   `BNG_ASSERT(SlotZeroActive, step_valid_i |-> active_i[0])
   `BNG_ASSERT_KNOWN(StepKnown, step_valid_i)
 

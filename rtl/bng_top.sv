@@ -436,7 +436,7 @@ module bng_top
   logic unused_top;
   assign unused_top = ^{dma_count.skipped, dma_count.dropped, dma_count.fill_abandoned, core_busy};
 
-  `BNG_ASSERT(IngressNeverWritesOwned, (fill_start & owned) == '0)
+  `BNG_ASSERT(StoreReadOwned, store_rd |-> owned[store_rd_buffer])
   `BNG_ASSERT_KNOWN(IrqKnown, irq_o)
   `BNG_ASSERT_KNOWN(ReadyKnown, pready_o)
   `BNG_ASSERT_KNOWN(TreadyKnown, s_axis_tready_o)
