@@ -388,8 +388,11 @@ module bng_sched
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (go_i) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_first_q <= '0;
+        pend_empty_q <= 1'b0;
+      end else if (go_i) begin
         pend_first_q <= go_first;
         pend_empty_q <= go_empty;
       end
@@ -428,8 +431,12 @@ module bng_sched
     // The count takes the cycle after the GO. The start is decided in that
     // cycle at the earliest and takes effect in the next, and a cancel comes
     // from a later APB transfer, so both find the count.
-    always_ff @(posedge clk_i) begin
-      pend_left_q <= pend_left;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_left_q <= '0;
+      end else begin
+        pend_left_q <= pend_left;
+      end
     end
 
     bng_sched_scan #(
