@@ -233,28 +233,30 @@ bng_sc_leaf, gave the same slacks with 1,454,167 cells.
 3.2 Scan Build
 --------------
 
-make synth VARIANT=scan ran on the scan build in 45 minutes on a loaded
-machine, 41 of them in Yosys, with a peak of 3.9 GB. It gives 1,423,904 cells
-and 195,641 um2. The scan build replaces the enumerator with the scan
-enumerator and adds bng_rntirec to each core, which takes 263 cells. The rest
-of the difference to the ue build comes from ABC mapping each instance on its
-own. The table below compares the two whole-block runs.
+make synth VARIANT=scan ran on the scan build of commit 5659c9f in 52 minutes
+on a loaded machine, 46 of them in Yosys, with a peak of 3.9 GB. That commit
+precedes the reset added to three scan-build flops of bng_sched. It gives
+1,431,660 cells and 196,022 um2. The scan build replaces the enumerator with
+the scan enumerator and adds bng_rntirec to each core, which takes 263 cells.
+The rest of the difference to the ue build comes from ABC mapping each
+instance on its own. The table below compares the two whole-block runs.
 
 =========================  ===========  ===========
 Figure                     ue           scan
 =========================  ===========  ===========
-cells                      1,446,092    1,423,904
-area (um2)                 197,683      195,641
+cells                      1,454,544    1,431,660
+area (um2)                 198,092      196,022
 worst setup slack          +195.0 ps    +180.5 ps
 total negative slack       0            0
 worst hold slack           +43.2 ps     +38.4 ps
 =========================  ===========  ===========
 
 Every endpoint meets setup. As in the ue build, the twenty worst setup paths
-run from paddr_i into the register file. Apart from the unbuffered reset, 912
-pins exceed the 320 ps slew limit, at most 639 ps. They are the stage and
-chunk inputs of the sixteen stage copies (45 pins each) and inputs of the
-leaf, all on nets that leave their module.
+run from paddr_i into the register file. Apart from the unbuffered reset,
+1,920 pins exceed the 320 ps slew limit, at most 641 ps, the worst of them in
+bng_sc_leaf. Synthesis inserts no buffers for slew, which the layout flow
+repairs (section 4). The run of section 3.1 before the leaf change had 912
+such pins, at most 639 ps.
 
 3.3 Limiting Paths
 ------------------
