@@ -255,7 +255,7 @@ Every endpoint meets setup. As in the ue build, the twenty worst setup paths
 run from paddr_i into the register file. Apart from the unbuffered reset,
 1,920 pins exceed the 320 ps slew limit, at most 641 ps, the worst of them in
 bng_sc_leaf. Synthesis inserts no buffers for slew, which the layout flow
-repairs (section 4). The run of section 3.1 before the leaf change had 912
+repairs (section 4). The scan run before the leaf change had 912
 such pins, at most 639 ps.
 
 3.3 Limiting Paths
