@@ -803,9 +803,15 @@ bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1   n/a   0 
 bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0   n/a   0     0
 bng_rntirec       WC      646     61      36.9  +8.1    0       +112.3  0     0     0
 bng_rntirec       BC      646     61      36.9  +237.9  0       +105.9  0     0     0
+bng_sched         WC      29,016  3,962   41.8  +209.4  0       +35.9   0     0     0
+bng_sched         BC      29,016  3,962   41.8  +376.1  0       +24.0   0     0     0
 ================  ======  ======  ======  ====  ======  ======  ======  ====  ====  ====
 
-No row comes from this tree. The bng_ingress and bng_regs rows were first
+The bng_sched rows come from make pnr UNIT=bng_sched on commit 58fb589, with
+its sign-off run again by the make pnr-signoff of this tree. The RTL of
+bng_sched has changed since only by the reset of three flops of the scan
+build, and its ue logic was proved unchanged with Yosys's equiv passes. The
+other rows are older. The bng_ingress and bng_regs rows were first
 given with commit 4587b7b, bng_dma with 59a0d34 and bng_rntirec with e39bd81,
 each from a layout of the tree of that time. The bng_ingress, bng_regs and
 bng_dma rows were taken before sign-off moved to one session per corner
@@ -840,13 +846,20 @@ runs from penable_i through the write decode to ring_reset_o,
 a path from an input to an output that has 20 percent of the period for the
 unit, and its worst hold paths at BC are flops that feed back to themselves.
 
+bng_sched took 3 hours 15 minutes on a machine whose load was mostly between
+13 and 19 on eight processors, 2 hours 15 minutes of them in detailed routing
+with a peak of about 10 GB. Its worst setup path at WC runs from go_i through
+the occasion start (start_d) to valid_clear_o, the input-to-output path of
+section 3.6, and its worst hold path at BC from the invalid mask of the
+enumerator to the drain register (drain_invalid_q).
+
 4.3 Layouts in Progress
 -----------------------
 
 make pnr UNIT=bng_sched and make pnr UNIT=bng_ratrec were started together on
-commit 58fb589aa2dc986d0e52dcd2bde55e724636afa7, with NUM_CORES=3 each, on a
-machine whose load was mostly between 13 and 19 on eight processors. Neither
-has a finished layout, so neither has a sign-off figure. The table below
+commit 58fb589aa2dc986d0e52dcd2bde55e724636afa7, with NUM_CORES=3 each. The
+bng_sched layout finished (section 4.2). bng_ratrec has no finished layout,
+so it has no sign-off figure. The table below
 gives the time each took to reach a step and the figures of the flow's
 global-route report (5_global_route.rpt), which times both corners in one
 session with parasitics estimated from the global routes.
@@ -866,9 +879,10 @@ iteration                   8,356        20 percent
 peak memory, detailed       8.9 GB       9.2 GB
 routing                     (iteration   (stopped)
                             0)
-state when written          detailed     failed in
-                            routing,     detailed
-                            iteration 1  routing
+state when written          finished     detailed
+                                         routing,
+                                         continued
+                                         alone
 ==========================  ===========  ===========
 
 The detailed router of bng_ratrec was killed by the kernel when the machine
@@ -878,15 +892,12 @@ been raised shortly before, so that the kernel would stop it rather than
 bng_sched, which was further ahead. Detailed routing takes
 about 18 GB for 60,000 cells on ASAP7, so bng_ratrec, which has 46,737 cells
 after the flow's synthesis against 39,257 in make synth, must be laid out
-with no other layout beside it. Its global routes are kept, and make pnr
-UNIT=bng_ratrec continues from detailed routing.
+with no other layout beside it. Its global routes were kept, and make pnr
+UNIT=bng_ratrec was started again alone once bng_sched had finished, and
+continued from detailed routing.
 
-The worst setup path of bng_sched after global routing runs from go_i through
-the occasion start (start_d) to valid_clear_o, the input-to-output path of
-section 3.6, which has 20 percent of the period inside the unit. Its worst
-hold path runs from the invalid mask of the enumerator to the drain register
-(drain_invalid_q). In bng_ratrec, which has no input-to-output path, the
-worst setup path runs from the combining word pointer (cb_word_q) into the
+In bng_ratrec, which has no input-to-output path, the worst setup path after
+global routing runs from the combining word pointer (cb_word_q) into the
 combining buffer, and the worst hold path between two batch registers of the
 frozen-set builder.
 
