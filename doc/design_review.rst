@@ -515,3 +515,79 @@ Each was fixed in the RTL, the tests or the flow, and none by an exception.
        the node-label partition by Yosys's equiv passes), so the accuracy
        figures measured before the split stand.
      - make eqy-chanbuf, test-core, make core-cycles
+
+7. Findings of the Release Review
+=================================
+
+A review of the RTL for the release read every unit against the interface
+document and worked each suspect case with a test, a Yosys SAT check or a
+netlist run. The table below gives what it found and what was done. The
+house-style items it also found (enums and structs declared in modules,
+registers driving ports named _o, literal widths) are listed in the README's
+known issues and were not changed, because the units were being laid out.
+
+.. list-table:: Findings of the release review
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R33
+     - Alone, bng_sc_reduce missed 2,604 ps by 332.8 ps and bng_sc_order by
+       42.6 ps, from registers through their trees to outputs that the SDC
+       gives 60 percent of the period.
+     - medium
+     - Both trees end at flops of their own units. The leaf loads only the
+       operation of a sum or first flip round and reads the deltas from
+       those flops while the request is offered, which bng_list takes at
+       first offer, so no cycle is added.
+     - make synth TOP=<unit>, make formal (sc_leaf), test-core, make
+       core-cycles
+   * - R34
+     - scan_rnti failed on seeds 17 and 21. A round ending with SCAN_LIMIT
+       held its buffer, and the next round filled that buffer without a GO
+       or DISCARD, so the first beat stalled as specified. The testbench was
+       wrong.
+     - medium
+     - Held rounds are continued with REUSE GOs and STATUS is checked
+       after each occasion. Seeds 17 and 21 run in make test.
+     - test-top scan_rnti@17 and @21 (scan), random@17 and @21 (ue)
+   * - R35
+     - NoWriteUnderRead in bng_sc_lanes compared a stage with itself minus
+       one and could never fire, and IngressNeverWritesOwned in bng_top and
+       several assertions in bng_regs, bng_dma, bng_ratrec and bng_sc
+       restated the terms of the signal they guarded.
+     - low
+     - NoWriteUnderRead moved to bng_sc_lane_copy on the elements written
+       and read in one cycle. StoreReadOwned, ErroredWriteNoEffect and
+       NoIssueWhenHalted replace the restating ones, and the rest were
+       removed where another assertion checks the rule.
+     - every simulation. Only NoWriteUnderRead has been shown to fire on a
+       planted fault, by a SAT check.
+   * - R36
+     - pend_first_q, pend_empty_q and pend_left_q of the scan build's
+       scheduler had no reset.
+     - low
+     - Reset like the other control flops. The ue logic was proved
+       unchanged.
+     - make test VARIANT=scan
+   * - R37
+     - The interface document gave the release of a hold one cycle earlier
+       than section 3 gives for every CTRL write, and did not say that
+       TREADY depends on TUSER in the same cycle.
+     - low
+     - Both are given, with the AXI channel order, the outstanding bursts,
+       ABORT with DISCARDn and the reset pulse.
+     - fill_status, discard_owned, go_at_start. ABORT with DISCARDn has no
+       test.
+   * - R38
+     - With the bng_ratrec netlist in the RTL of the rest, the top-level
+       test hung. Verilator mis-simulated the platform's flop primitives,
+       while Icarus ran the same netlist in step with the RTL.
+     - medium
+     - make gls builds the Verilator netlist run with flop models written
+       from the Liberty function (dv/gls/bng_gls_flops.sv).
+     - make gls-test with the bng_ingress and bng_ratrec netlists
