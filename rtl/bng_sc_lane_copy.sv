@@ -85,28 +85,17 @@ module bng_sc_lane_copy
   `BNG_ASSERT_KNOWN(WriteEnKnown, write_en_i)
 
 `ifdef BNG_ASSERT_ON
-  // Elements the step writes and reads, decoded as the ports decode them
-  logic [StoreLlrs-1:0] write_mask;
-  logic [StoreLlrs-1:0] read_mask;
-
-  always_comb begin
-    write_mask = '0;
-    read_mask  = '0;
-    for (int unsigned s = 1; s <= TopStage; s++) begin
-      for (int unsigned i = 0; i < 2 ** s; i++) begin
-        if (write_en_i && (int'(write_stage_i) == s) && (int'(step_chunk_i) == i / LANE_ELEMS)) begin
-          write_mask[stage_base(s)+i] = 1'b1;
-        end
-        if (step_valid_i && (int'(step_stage_i) == s) && (int'(step_chunk_i) == (i % (2 ** (s - 1))) / LANE_ELEMS)) begin
-          read_mask[stage_base(s)+i] = 1'b1;
-        end
-      end
-    end
-  end
-
   // The crossbar lets any slot read this copy, so a write into the elements
-  // of the stage being read would hand a slot the new LLRs of another path
-  `BNG_ASSERT(NoWriteUnderRead, (write_mask & read_mask) == '0)
+  // of the stage being read would hand a slot the new LLRs of another path.
+  // A read of chunk c takes chunk c of both halves of its stage, so a write
+  // of chunk c of the same stage meets it when the chunk starts in the lower
+  // half. Stages occupy disjoint elements.
+  logic write_under_read;
+
+  assign write_under_read = write_en_i && step_valid_i && (write_stage_i == step_stage_i) &&
+                            ((int'(LANE_ELEMS) * int'(step_chunk_i)) < (2 ** (int'(step_stage_i) - 1)));
+
+  `BNG_ASSERT(NoWriteUnderRead, !write_under_read)
 `endif
 
 endmodule
