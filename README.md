@@ -229,5 +229,5 @@ weakness found by a test or by reasoning.
 | Two cores completing in one cycle | Core 0's record must be queued first. The assertion CoreZeroQueuedFirst in bng_dma checks it in every simulation, and cover point BothDetectCore0First is reached in ring_both, but no test makes two detecting decodes end in the same cycle. |
 | Counter saturation | Saturation needs 2^32 increments and is not reached in simulation. The assertion Saturates in bng_regs states the rule, but no simulation reaches its condition. |
 | House style not applied everywhere | Enums and structs are declared inside bng_sc_ctrl, bng_chanbuf, bng_crc, bng_ratrec_code, bng_regs, bng_sched_endq and bng_crc_queue rather than in the package, some registers that drive ports are named _o rather than _q (bng_sched, both enumerators, bng_ratrec_code, bng_sc_label, the trace outputs of bng_list), and bng_sched, bng_sched_endq, bng_crc, bng_regs and bng_ratrec have literal widths. They were left because those units were being laid out (Bingen-SCL Design Review, section 7). |
-| Rewritten assertions not shown to fail | StoreReadOwned, ErroredWriteNoEffect and NoIssueWhenHalted have not been shown to fire on a planted fault, and NoWriteUnderRead only by a SAT check of bng_sc_lanes, not in simulation. |
+| Rewritten assertions not shown to fail | StoreReadOwned, ErroredWriteNoEffect and NoIssueWhenHalted have not been shown to fire on a planted fault. NoWriteUnderRead fired on a planted fault only in a SAT check of bng_sc_lanes, in its first form over element masks, not in simulation. Its present single compare was found equal to that form by enumerating every write stage, read stage and chunk, outside the tree. |
 | CRC queue depth | bng_crc_queue keeps 6 bits of u for a queued leaf, and the assertions WaitingLeafFits and LeafSpacing keep larger leaves and closer spacing out. Under the spacing those assertions allow, the 6-deep queue fills exactly, with no margin. The walk's real spacing is wider. |
