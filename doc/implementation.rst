@@ -263,43 +263,47 @@ such pins, at most 639 ps.
 
 The table below gives the worst setup path into each unit where it is below
 1,000 ps, from units_paths.rpt of the make synth VARIANT=scan run of section
-3.2. Each row is the worse of the two cores, and every other unit has more
-than 1,000 ps. Slack is in picoseconds.
+3.2 (commit 5659c9f, after the change to the leaf). Each row is the worse of
+the two cores, and every other unit has more than 1,000 ps. Slack is in
+picoseconds.
 
 =========================  ======  ============================================
 Endpoint unit              Slack   Path
 =========================  ======  ============================================
 bng_regs                   +180.5  paddr_i to the register file
-bng_sc_order               +225.5  stage register of bng_sc_ctrl through the
+bng_sc_order               +224.7  stage register of bng_sc_ctrl through the
                                    crossbar and the f/g elements of lane 0 to
                                    the sort entries
-bng_sc_leaf                +231.1  captured LLRs of bng_sc_reduce to the list
-                                   request
+bng_sc_leaf                +273.4  stage register of bng_sc_ctrl through the
+                                   crossbar and the f/g elements of lane 0 to
+                                   the leaf's registers
 bng_top                    +331.4  penable_i through the read data of bng_regs
                                    to prdata_o
-bng_sc_reduce              +333.8  captured LLRs through the adder tree to the
-                                   ones sums
-bng_sc_lane_copy           +381.9  stage register of bng_sc_ctrl through the
+bng_sc_lane_copy           +359.7  stage register of bng_sc_ctrl through the
                                    crossbar and the f/g elements to the stage
                                    copy
-bng_crc_table              +739.9  channel buffer through bng_sc_ctrl to the
-                                   table walk
-bng_ingress                +758.5  s_axis_tuser_i to the fill state
-bng_sched_endq             +786.4  end-record queue through the scheduler and
-                                   the scan enumerator back to the queue
-bng_dma                    +791.7  psel_i through bng_regs to the DMA's
+bng_sc_reduce              +365.6  capture registers through the adder tree to
+                                   the accumulators
+bng_dma                    +744.1  psel_i through bng_regs to the DMA's
                                    register view
-bng_psum                   +821.9  CRC check register of bng_crc_paths through
+bng_psum                   +755.0  CRC check register of bng_crc_paths through
                                    bng_sc_ctrl and the leaf's write enable to
                                    the partial sums
-bng_sched                  +881.3  end-record queue through the scan
-                                   enumerator to the occasion state
+bng_ingress                +758.5  s_axis_tuser_i to the fill state
+bng_crc_table              +781.2  channel buffer through bng_sc_ctrl to the
+                                   table walk
+bng_sched_endq             +796.7  end-record queue through the scheduler and
+                                   the scan enumerator back to the queue
+bng_sched                  +902.9  s_axis_tuser_i through bng_ingress to the
+                                   occasion start
+bng_list_sort              +957.1  sort registers of bng_sc_order through the
+                                   leaf's list request to the selection network
 =========================  ======  ============================================
 
-The bng_sc_leaf row is from before the sums of bng_sc_reduce were read from
-its accumulators (section 3.4). That path now ends at the accumulators, which
-is the bng_sc_reduce row, and the list request of bng_sc_leaf starts at flops.
-No whole-block run has been made since, so neither path has a newer figure.
+Before the leaf change the worst path into bng_sc_leaf ran from the captured
+LLRs of bng_sc_reduce through the adder tree to the list request, with
++231.1 ps. The list request now starts at flops of bng_sc_reduce and
+bng_sc_order and reaches bng_list_sort with +957.1 ps.
 
 3.4 Units Alone
 ---------------
