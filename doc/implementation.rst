@@ -542,7 +542,7 @@ bng_ratrec_deint   words_i, n_log2_i,  data_o               read port of the com
                    zero_below_i,                            buffer, whose flops are in  parent +913.2
                    max_from_i                               bng_ratrec_combine, into
                                                             the channel buffer
-bng_sc             flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +821.9   ports
+bng_sc             flag_valid_i,       psum_we_o,           through bng_sc_ctrl and     block +755.0   ports
                    all_flagged_i,      psum_x_o,            bng_sc_leaf, as below       into bng_psum
                    list_req_ready_i,   psum_level_o,
                    sel_valid_i, sel_i  psum_leaf_log_o
@@ -551,7 +551,7 @@ bng_sc             sel_valid_i, sel_i  leaf_valid_o,        through bng_sc_leaf,
 bng_sc             dec_ready_i         dec_start_o          through bng_sc_ctrl, as     not timed      ports
                                                             below
 bng_sc_ctrl        flag_valid_i,       step_valid_o,        the CRC answer and the      alone +352.2   synth
-                   all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +821.9
+                   all_flagged_i,      leaf_stop_o          leaf's ready stop the next  block +755.0
                    leaf_ready_i                             step in the cycle they      into bng_psum
                                                             arrive. A registered stop
                                                             issues steps late or one
@@ -560,22 +560,22 @@ bng_sc_ctrl        dec_ready_i         dec_start_o          a decode starts in t
                                                             cycle its channel buffer
                                                             is ready
 bng_sc_lanes       step_stage_i,       child_llr_o          a node step takes one       alone -1047.7  synth
-                   step_chunk_i,                            cycle from the step         block +225.5
+                   step_chunk_i,                            cycle from the step         block +224.7
                    step_root_i,                             registers of bng_sc_ctrl    into
                    step_right_i,                            through the stage read,     bng_sc_order,
-                   n_log2_i,                                the crossbar and the f/g    +381.9 into
+                   n_log2_i,                                the crossbar and the f/g    +359.7 into
                    chan_llr_i, beta_i                       elements into the stage     the stage
                                                             copies and the leaf         copies
 bng_sc_lane_copy   step_stage_i,       read_a_o, read_b_o   read port of the stage      alone +118.3   synth
-                   step_chunk_i                             copy, the first part of     block +225.5
+                   step_chunk_i                             copy, the first part of     block +224.7
                                                             the node step               into
                                                                                         bng_sc_order
 bng_sc_lane_fg     every input         child_llr_o          no flops, the crossbar and  alone -562.2   synth
-                                                            f/g elements of the node    block +225.5
+                                                            f/g elements of the node    block +224.7
                                                             step                        into
                                                                                         bng_sc_order
 bng_sc_leaf        sel_valid_i,        leaf_o,              a selection broadcast       alone +70.6    synth
-                   sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +821.9
+                   sel_parent_i,       leaf_valid_o,        reaches the partial sums    block +755.0
                    sel_choice_i,       leaf_done_o,         and bng_crc in its own      from
                    step_valid_i,       psum_we_o,           cycle, as the decoder core  step_valid_i
                    step_leaf_i,        psum_x_o,            specifies, and a rate-0     to psum_we_o
