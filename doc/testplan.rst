@@ -1180,15 +1180,13 @@ built, make test VARIANT=scan when the scan model is built, and make coverage
 merges the data that both make test runs wrote. A check that fails is
 reported and the others run to the end, and CI fails if any check failed.
 
-The CI run on a clean clone of commit 5b70a9e passed in 41.4 minutes on 8
-processors, while a layout of three threads and, for its first quarter, a
-whole-block synthesis ran beside it. make formal took 794 s with four proofs
-side by side, and make mutants 21.6 minutes. make test ran 75 top-level runs
-in the ue build and 38 in the scan build. The run of the tree before it took
-30.0 minutes beside two layouts, with 522 s for make formal and 12.7 minutes
-for make mutants. Which part of the difference comes from the load and which
-from the tests and assertions added since was not measured. The time on 2
-processors was not measured. Most of the time goes to the two top-level builds and to
+The CI run on a clean clone of commit bfa280a passed in 34.6 minutes on 8
+processors, while a layout of three threads ran beside it. make formal took
+694 s with four proofs side by side, and make mutants 17.1 minutes. make test
+ran 75 top-level runs in the ue build and 38 in the scan build. A run of the
+commit before it, whose NoWriteUnderRead built two masks over every element
+of each stage copy, took 41.4 minutes with a whole-block synthesis also
+running for its first quarter. The time on 2 processors was not measured. Most of the time goes to the two top-level builds and to
 the rebuild of the top level in each top-level mutant copy.
 
 9. Gate-Level Checks

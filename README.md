@@ -181,7 +181,7 @@ The table below gives the other figures measured in this tree.
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
 | planted faults against the proofs | 32 of 32 caught, and the 2 added since for the leaf's request register caught when run alone | `make formal-faults` |
 | whole ue netlist of commit 58fb589 leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
-| CI on a clean clone with an empty HOME | PASS in 41.4 minutes (2,486 s) on 8 processors at commit 5b70a9e, while a layout of three threads and, for its first quarter, a whole-block synthesis ran beside it, against an aim of 30 minutes. The previous tree passed in 30.0 minutes beside two layouts. The time on 2 processors was not measured (limit 90 minutes). | `.ci/run` |
+| CI on a clean clone with an empty HOME | PASS in 34.6 minutes (2,078 s) on 8 processors at commit bfa280a, while a layout of three threads ran beside it, against an aim of 30 minutes. The time on 2 processors was not measured (limit 90 minutes). | `.ci/run` |
 
 ## 5 Cells per Unit
 
