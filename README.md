@@ -153,7 +153,7 @@ Model, section 7.
 | Occasion latency, 48 N = 512 decodes failing CRC, GO to last record | at most 13,000 cycles | 10,272 (A = 140) and 8,184 (A = 100) failing at the last leaf, 9,003 on noise at A = 140, 11,127 with 32 AL 16 decodes | `make test-top-latency` |
 | False alarms, ue, A = 140, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | False alarms, ue, A = 40, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
-| 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue) and +180.5 ps (scan), hold +43.2 ps and +38.4 ps with an ideal clock | `make synth` |
+| 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue, 1,454,544 cells) and +180.5 ps (scan, 1,431,660 cells), hold +43.2 ps and +38.4 ps with an ideal clock, both at commit 5659c9f | `make synth` |
 | 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the five units laid out with figures in this tree, bng_sched (WC setup +209.4 ps, BC hold +24.0 ps), bng_ingress, bng_regs, bng_rntirec (scan) and bng_dma before its fix (WC setup -322.2 ps). Not met for the block, because most units are not laid out (section 6) | `make pnr` |
 | Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. Tests single, multi, random, big_e and rm_boundary pass with the netlists of bng_ingress and bng_ratrec in the RTL of the rest (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
