@@ -36,12 +36,8 @@ GLS_VERILATOR_KB ?= 23
 GLS_SIM      := $(GLS_OUT)/obj/Vbng_top_tb
 GLS_TB       = $(filter-out $(COV_CHECKERS),$(TOP_TB_SOURCES))
 
-GLS_VERILATOR_FLAGS = --binary -j 2 $(VERILATOR_GROUPS) --timing --assert --timescale 1ps/1ps \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-  --top-module bng_top_tb -DBNG_GLS -Mdir $(GLS_OUT)/obj -o Vbng_top_tb \
-  +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS -I$(abspath model) \
-  -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
+GLS_VERILATOR_FLAGS = --binary -j 2 $(VERILATOR_GROUPS) $(TOP_VERILATOR_SIM) -Wno-SPECIFYIGN \
+  --top-module bng_top_tb -DBNG_GLS -Mdir $(GLS_OUT)/obj $(TOP_VERILATOR_LINK)
 
 # $(call gls_memory,<target>,<KB per cell>)
 gls_memory = cells=$$(cat $(GLS_NETLIST) | grep -cE '^ +[A-Za-z0-9]+_ASAP7_75t_R ' || true); \

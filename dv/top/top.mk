@@ -73,12 +73,15 @@ TOP_LONG_RUNS ?= latency irq_clear counter_clear ctrl_race ring_race counters fi
                  $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SEEDS)) ring_both abandon_idle reuse_rr_fill \
                  new_both_busy scan_limit scan_noise scan_reset scan_new_occasion
 
-TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) --timing --assert --timescale 1ps/1ps \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --top-module bng_top_tb -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) -o Vbng_top_tb \
-  +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
+# Simulation and link options, shared with the netlist build of make gls
+TOP_VERILATOR_SIM  := --timing --assert --timescale 1ps/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+TOP_VERILATOR_LINK := -o Vbng_top_tb +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS -I$(abspath model) \
   -LDFLAGS "-L$(abspath model/build) -lbng_model -Wl,-rpath,$(abspath model/build) -lm"
+
+TOP_VERILATOR_FLAGS := --binary -j $(TOP_BUILD_JOBS) $(VERILATOR_GROUPS) $(TOP_VERILATOR_SIM) \
+  --top-module bng_top_tb -GScanBuild=$(TOP_SCAN) -Mdir $(TOP_OBJ) $(TOP_VERILATOR_LINK)
 
 .PHONY: test-top test-top-build lint-top
 
