@@ -13,7 +13,7 @@ FORMAL_JOBS    ?=
 FORMAL_PROOFS  ?=
 FORMAL_FAULTS  ?=
 
-FORMAL_ENV     := FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
+FORMAL_ENV     := FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_SEED=$(SEED) \
                   $(if $(FORMAL_JOBS),FORMAL_JOBS=$(FORMAL_JOBS))
 
 .PHONY: formal formal-faults
@@ -22,7 +22,9 @@ formal:
 	@$(FORMAL_ENV) dv/formal/run.sh proofs $(FORMAL_PROOFS)
 
 # Each row of dv/formal/faults.tsv is applied to a copy of rtl/ and must make
-# its proof fail with a counterexample
+# its proof fail with a counterexample. A simulation row is applied to a copy
+# of the tree, and its test must fail on its assertion. FORMAL_FAULTS=sim
+# runs only those rows, which make mutants also runs.
 formal-faults:
 	@$(FORMAL_ENV) dv/formal/run.sh faults $(FORMAL_FAULTS)
 

@@ -4,13 +4,18 @@
 # ============================================================================
 #
 # Usage: dv/formal/run.sh proofs [PROOF...]
-#        dv/formal/run.sh faults [FAULT...]
+#        dv/formal/run.sh faults [FAULT... | sim]
 #
 # A proof is <sby file>/<task>, or <sby file> without tasks. Every run has its
 # own time limit, and anything but PASS fails a proof. A fault is a row of
 # dv/formal/faults.tsv, applied to a copy of rtl/ under the build folder, and
-# anything but FAIL from its proof leaves it uncaught. FORMAL_JOBS runs are
-# started side by side, and each sby run keeps to one process per engine.
+# anything but FAIL from its proof leaves it uncaught. A row whose proof is
+# sim:<target> [VARIABLE=value...]:<assertion> is applied to a copy of the
+# whole tree instead, and is caught only when that make command fails there
+# with the assertion failing in one of its logs. The word sim selects every
+# such row.
+# FORMAL_JOBS runs are started side by side, and each sby run keeps to one
+# process per engine.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -29,6 +34,8 @@ proofs=${FORMAL_PROOFS:-"$list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_end
                         ownership/ue ownership/scan sc_leaf/prove sc_leaf/cover"}
 table=dv/formal/faults.tsv
 fault_depth=${FORMAL_FAULT_DEPTH:-10}
+sim_limit=${FORMAL_SIM_TIMEOUT:-1800}
+seed=${FORMAL_SEED:-7}
 
 # Time limits above FORMAL_TIMEOUT. The lemma tasks of the selection network
 # are the longest runs, about two minutes each on a loaded machine, and get
@@ -117,6 +124,36 @@ case ${1:-} in
   faults)
     shift
 
+    # One simulation fault in the copy $1, for row $2 with proof $3. A build
+    # error, a time-out or a failure without the assertion is not a catch.
+    run_sim() {
+      local tree=$1 name=$2 target assertion status start fired first words
+      target=${3#sim:}
+      assertion=${target#*:}
+      target=${target%%:*}
+      read -r -a words <<< "$target"
+      start=$SECONDS
+      env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS -u MAKEOVERRIDES \
+        timeout -k 10 "$sim_limit" make -C "$tree" --no-print-directory BUILD=build SEED="$seed" \
+        TOP_JOBS=1 CORE_JOBS=1 TOP_STOP_ON_FAIL=1 CORE_STOP_ON_FAIL=1 "${words[@]}" > "$tree/sim.log" 2>&1 &&
+        status=0 || status=$?
+      fired=$(grep -rlsF --include='*.log' -- ": $assertion failed" "$tree/sim.log" "$tree/build" || true)
+      first=$(grep -m 1 -hE '%Error|ERROR|FAIL' "$tree/sim.log" || true)
+
+      # Logs stay, objects go
+      find "$tree/build" "$tree/model/build" -type f ! -name '*.log' -delete 2> /dev/null || true
+
+      if ((status == 124 || status == 137)); then
+        echo "formal-faults: $name NOT CAUGHT, $target ran past ${sim_limit} s"
+      elif ((status == 0)); then
+        echo "formal-faults: $name NOT CAUGHT, $target passed, see $tree/sim.log"
+      elif [[ -n $fired ]]; then
+        echo "formal-faults: $name caught by $target ($assertion, $((SECONDS - start)) s)"
+      else
+        echo "formal-faults: $name NOT CAUGHT, $target failed without $assertion: ${first:0:120}"
+      fi
+    }
+
     # One fault in its own copy, leaving its result line in the copy
     try_fault() {
       local name=$1 proof file old new tree sby_file status engine kind seconds caught
@@ -124,14 +161,23 @@ case ${1:-} in
       tree=$out/faults/$name
       rm -f "$tree.result"
       rm -rf "$tree"
-      mkdir -p "$tree/dv"
-      cp -r rtl "$tree/rtl"
-      cp -r dv/formal "$tree/dv/formal"
+      if [[ $proof == sim:* ]]; then
+        mkdir -p "$tree"
+        rsync -a --exclude=/.git --exclude=/build --exclude=/model/build --exclude=/model/bng_model ./ "$tree/"
+      else
+        mkdir -p "$tree/dv"
+        cp -r rtl "$tree/rtl"
+        cp -r dv/formal "$tree/dv/formal"
+      fi
       if [[ $(grep -cF -- "$old" "$tree/$file") -ne 1 ]]; then
         echo "formal-faults: $name NOT APPLIED, the text is not once in $file" > "$tree.result"
         return
       fi
       OLD=$old NEW=$new perl -pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$tree/$file"
+      if [[ $proof == sim:* ]]; then
+        run_sim "$tree" "$name" "$proof" > "$tree.result"
+        return
+      fi
 
       # The base case of a k-induction proof is deepened in the copy, so that
       # the fault shows as a counterexample from reset
@@ -159,9 +205,11 @@ case ${1:-} in
     }
 
     names=""
-    while IFS=$'\t' read -r name _; do
+    while IFS=$'\t' read -r name proof _; do
       [[ -z $name || $name == \#* ]] && continue
-      [[ $# -gt 0 && " $* " != *" $name "* ]] && continue
+      if [[ $# -gt 0 && " $* " != *" $name "* ]]; then
+        [[ " $* " == *" sim "* && $proof == sim:* ]] || continue
+      fi
       names+=" $name"
     done < "$table"
     mkdir -p "$out/faults"

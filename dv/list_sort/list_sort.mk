@@ -16,8 +16,9 @@ $(LIST_SORT_BIN): dv/list_sort/tb_list_sort.sv $(DV_RTL_DEPS) dv/list_sort/list_
 $(LIST_BIN): dv/list_sort/tb_list.sv $(DV_RTL_DEPS) dv/list_sort/list_sort.mk
 	$(call dv_build,tb_list,$(DV_COMMON) $<)
 
-# Both benches run, and either one failing fails the target
-test-list-sort: $(LIST_SORT_BIN) $(LIST_BIN)
+# Both benches run, and either one failing fails the target. LIST_BENCHES
+# can name one of them, which is then the only one built.
+test-list-sort: $(foreach bench,$(LIST_BENCHES),$(DV_DIR)/$(bench)/V$(bench))
 	@failed=0; \
 	for bench in $(LIST_BENCHES); do \
 	  $(call dv_run,$$bench,$(DV_DIR)/$$bench/V$$bench $(DV_RUN),$(DV_DIR)/$$bench/test.log) || failed=1; \

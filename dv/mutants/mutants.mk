@@ -93,11 +93,16 @@ MUTANT_REUSE := test-top=$(patsubst $(BUILD)/%,%,$(TOP_BUILD)) \
 
 .PHONY: mutants mutants-draw
 
+# Without MUTANT_IDS the simulation rows of dv/formal/faults.tsv follow, each
+# of which must fire its concurrent assertion in its test
 mutants:
-	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
+	@status=0; \
+	MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_SEED_RUN=$(SEED) MUTANT_STEPS="$(MUTANT_STEPS)" \
 	  MUTANT_MAIN_BUILD=$(BUILD) MUTANT_REUSE="$(MUTANT_REUSE)" MUTANT_BASE_FROM=$(MUTANT_BASE_FROM) \
-	  dv/mutants/run.sh $(MUTANT_IDS)
+	  dv/mutants/run.sh $(MUTANT_IDS) || status=1; \
+	$(if $(MUTANT_IDS),,$(FORMAL_ENV) FORMAL_JOBS=$(MUTANT_JOBS) dv/formal/run.sh faults sim || status=1;) \
+	exit $$status
 
 # Draws only the rows a unit is missing, so a second draw adds nothing
 mutants-draw:
