@@ -64,6 +64,7 @@ lint:
 	  echo "lint: $$build slang -Wextra, top $(TOP)"; \
 	  slang -q -Wextra -Werror --top $(TOP) -f rtl/bng_$$build.f; \
 	done
+	@$(if $(filter bng_top,$(TOP)),$(MAKE) --no-print-directory lint-top)
 
 # ----------------------------------------------------------------------------
 # Elaboration

@@ -19,9 +19,13 @@ test-ratrec: $(RATREC_BIN)
 	done; \
 	[ $$failed -eq 0 ]
 
-# Interval and latency of every job against E/8 + 16
+# Interval and latency of every job against E/8 + 16. A non-zero exit
+# fails the run even after its PASS line.
 test-ratrec-cycles: $(RATREC_BIN)
-	@log=$(RATREC_DIR)/cycles.log; \
-	$(RATREC_BIN) +test=cycles $(DV_RUN) $(SIM_ARGS) > $$log 2>&1 || true; \
+	@log=$(RATREC_DIR)/cycles.log; status=0; \
+	$(RATREC_BIN) +test=cycles $(DV_RUN) $(SIM_ARGS) > $$log 2>&1 || status=$$?; \
 	grep -h '^tb_ratrec: cycles' $$log || true; \
-	grep -q '^tb_ratrec: PASS' $$log || { grep -m 3 'FAIL' $$log || tail -n 5 $$log; exit 1; }
+	if [ $$status -ne 0 ] || ! grep -q '^tb_ratrec: PASS' $$log; then \
+	  echo "tb_ratrec: cycles FAILED, exit status $$status, see $$log"; \
+	  grep -m 3 -E 'FAIL|%Error' $$log || tail -n 5 $$log; exit 1; \
+	fi
