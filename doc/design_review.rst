@@ -565,10 +565,9 @@ known issues and were not changed, because the units were being laid out.
        and read in one cycle. StoreReadOwned, ErroredWriteNoEffect and
        NoIssueWhenHalted replace the restating ones, and the rest were
        removed where another assertion checks the rule.
-     - every simulation. Only NoWriteUnderRead has been shown to fire on a
-       planted fault, by a SAT check of its first form over element masks.
-       Its present single compare equals that form for every write stage,
-       read stage and chunk.
+     - every simulation, and make mutants, in which each of the four
+       fails on a planted fault of its own (Bingen-SCL Test Plan, section
+       6.4)
    * - R36
      - pend_first_q, pend_empty_q and pend_left_q of the scan build's
        scheduler had no reset.

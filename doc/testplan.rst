@@ -1026,9 +1026,10 @@ states that a picked job waits only while its occasion issues or is flushed.
 6.4 Faults
 ----------
 
-make formal-faults applies each row of ``dv/formal/faults.tsv`` to a copy of
-``rtl/`` under the build folder and runs its proof, which must fail with a
-counterexample. It runs FORMAL_JOBS faults side by side. The base case of a
+make formal-faults applies each proof row of ``dv/formal/faults.tsv`` to a
+copy of ``rtl/`` under the build folder and runs its proof, which must fail
+with a counterexample. Every row is a deliberate bug planted in a copy, never
+in ``rtl/``. It runs FORMAL_JOBS faults side by side. The base case of a
 k-induction proof is deepened to 10 cycles in the copy, so that the failure is
 a trace from reset. The table below gives the faults and the properties that
 failed in the last run.
@@ -1097,6 +1098,58 @@ are not part of that run and were caught when run alone by make formal-faults.
 The two leaf faults offer a chained round as a first round or as a sum,
 without its chain bit, while bng_list is busy.
 
+Rows whose proof column reads sim:<target>:<assertion> check the concurrent
+forms in simulation. Such a row is applied to a copy of the whole tree under
+the build folder, and make <target> runs in the copy on SEED. The target may
+carry make variables, and it stops at its first failure, as in the mutant
+copies. The row is caught only when the target fails and the named assertion
+is reported failing in one of the copy's logs. A build error, a run past
+FORMAL_SIM_TIMEOUT (1,800 s) or a failure of any other check leaves it
+uncaught. Verilator ends a simulation at the first failing assertion, so each
+fault was chosen to make its own assertion fail first. make formal-faults
+runs these rows with the proof rows, FORMAL_FAULTS=sim runs them alone, and
+make mutants runs them in CI after its own rows (section 8).
+
+The table below gives the simulation rows and the assertion that failed in
+each, in make formal-faults FORMAL_FAULTS=sim.
+
+=========================  ===========  ==========================================  =========================
+Fault                      Unit         Test                                        Failed assertion
+=========================  ===========  ==========================================  =========================
+store_read_other_buffer    bng_ratrec   test-top-single                             StoreReadOwned
+regs_ring_base_refused     bng_regs     test-top-registers                          ErroredWriteNoEffect
+dma_issue_in_halt          bng_dma      test-top-registers                          NoIssueWhenHalted
+lanes_write_read_stage     bng_sc       test-core CORE_TESTS=corners                NoWriteUnderRead
+own_read_dropped_sim       bng_sched    test-sched-scan                             ReadKeepsOwned
+ls_key_ignores_valid       bng_list     test-list-sort LIST_BENCHES=tb_list_sort    RankCounted
+combine_unsigned_sum       bng_ratrec   test-ratrec                                 SaturatingSum
+fifo_read_write_slot       bng_fifo     test-crc-lag                                FollowedLeavesInOrder
+=========================  ===========  ==========================================  =========================
+
+The first four rows are the assertions written in place of restating ones
+(Bingen-SCL Design Review, R35). store_read_other_buffer inverts the buffer
+select of the rate-recovery store read, so the store is read in the buffer
+that the job does not own. regs_ring_base_refused loads RING_BASE on a write
+that is refused because records wait behind HALT. dma_issue_in_halt starts
+records while HALT is set. lanes_write_read_stage connects the step stage to
+the write-stage input of the stage copies, so that a step writes the stage
+it reads. It runs the corners test, whose first code has N = 64, because at
+N = 512 the root step's write stage is 9, outside the stored stages, and
+WriteStageStored fails first. dma_issue_in_halt did not fail reset_halt,
+because that test sets HALT with the ring full, so no record can start in
+either case.
+
+The other four are concurrent forms of proof properties in four units.
+own_read_dropped_sim plants the fault own_read_dropped of the proof rows,
+which releases a buffer while rate recovery reads it, in the scan build's
+scheduler of tb_sched_scan. ls_key_ignores_valid sorts invalid candidates by
+their metric, combine_unsigned_sum zero-extends both operands of the
+repetition sum, and fifo_read_write_slot reads the FIFO at the write pointer
+(the CRC leaf queue in tb_crc_lag). ls_key_ignores_valid builds and runs
+tb_list_sort alone, because a change of bng_list_sort also recompiles the
+largest files of tb_list, which took most of the 575 s of a first run with
+both benches.
+
 6.5 Not Proved
 --------------
 
@@ -1108,9 +1161,10 @@ selection properties are checked in simulation only (section 6.2).
 
 The same checkers, compiled as concurrent assertions through the bind file
 ``dv/formal/bng_fv.f``, are part of every Verilator build of make test, and
-they passed in both builds in the CI run of section 5.4. No concurrent form
-has been shown to fail on a planted fault in simulation, so the faults of
-section 6.4 check the proofs only.
+they passed in both builds in the CI run of section 5.4. Of their concurrent
+forms, only ReadKeepsOwned, RankCounted, SaturatingSum and
+FollowedLeavesInOrder have been shown to fail on a planted fault in
+simulation (section 6.4).
 
 7. Mutants
 ==========
@@ -1179,6 +1233,23 @@ nproc. make test VARIANT=ue and make mutants start when the ue models are
 built, make test VARIANT=scan when the scan model is built, and make coverage
 merges the data that both make test runs wrote. A check that fails is
 reported and the others run to the end, and CI fails if any check failed.
+
+make lint also runs make lint-top on the top-level testbench files of the ue
+build, which took 58 s here. After its own rows, make mutants runs the
+simulation rows of ``dv/formal/faults.tsv`` (section 6.4), MUTANT_JOBS at a
+time. Each row rebuilds one testbench model in its copy, and every C++ file
+that the row leaves unchanged comes from the compiler cache, which make test
+has filled by then. On this machine, shared with other builds, the eight rows
+took 398 s of processor time (user and system) and 454 s of wall time, one at
+a time with two compile jobs, in make mutants with MUTANT_TABLE naming a
+table without rows. The C++ files that the rows change were already in the
+cache in that run, and compiling them again by hand without the cache took
+266 s more. A CI run, whose cache starts empty, therefore spends about 660 s
+of processor time on the rows, about 5.5 minutes of wall time when two run
+side by side on 2 processors. The three top-level rows take about 370 s of
+it, mostly Verilator's translation of the top level (about 85 s each), and
+lanes_write_read_stage about 160 s, because its change reaches 86 of the 312
+C++ files of tb_core.
 
 The CI run on a clean clone of commit bfa280a passed in 34.6 minutes on 8
 processors, while a layout of three threads ran beside it. make formal took

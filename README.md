@@ -221,7 +221,7 @@ weakness found by a test or by reasoning.
 | Accuracy runs predate the channel buffer split | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed only by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, and `make eqy-chanbuf` proves 25 of its 26 partitions equal. The partition of the node labels and the labeler timed out in eqy and was proved outside it with equiv_simple and equiv_induct of Yosys, which the target does not run. |
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
-| Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation, but none of them has been shown to fail on a planted fault in simulation. |
+| Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation. ReadKeepsOwned, RankCounted, SaturatingSum and FollowedLeavesInOrder fail on planted faults in simulation (`make mutants`, Bingen-SCL Test Plan, section 6.4), but the concurrent forms of the other properties have not been shown to fail. |
 | Untested concurrent request | A first beat in the cycle an occasion releases its buffer has no top-level test, because no port shows that release. The ownership proof covers it. A first beat against a DISCARDn that clears a valid flag is tested in fill_status. ABORT and DISCARDn in one CTRL write (Bingen-SCL Interface, section 3) have no test of their own.
 | Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count. Cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was is not checked. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
@@ -229,5 +229,4 @@ weakness found by a test or by reasoning.
 | Two cores completing in one cycle | Core 0's record must be queued first. The assertion CoreZeroQueuedFirst in bng_dma checks it in every simulation, and cover point BothDetectCore0First is reached in ring_both, but no test makes two detecting decodes end in the same cycle. |
 | Counter saturation | Saturation needs 2^32 increments and is not reached in simulation. The assertion Saturates in bng_regs states the rule, but no simulation reaches its condition. |
 | House style not applied everywhere | Enums and structs are declared inside bng_sc_ctrl, bng_chanbuf, bng_crc, bng_ratrec_code, bng_regs, bng_sched_endq and bng_crc_queue rather than in the package, some registers that drive ports are named _o rather than _q (bng_sched, both enumerators, bng_ratrec_code, bng_sc_label, the trace outputs of bng_list), and bng_sched, bng_sched_endq, bng_crc, bng_regs and bng_ratrec have literal widths. They were left because those units were being laid out (Bingen-SCL Design Review, section 7). |
-| Rewritten assertions not shown to fail | StoreReadOwned, ErroredWriteNoEffect and NoIssueWhenHalted have not been shown to fire on a planted fault. NoWriteUnderRead fired on a planted fault only in a SAT check of bng_sc_lanes, in its first form over element masks, not in simulation. Its present single compare was found equal to that form by enumerating every write stage, read stage and chunk, outside the tree. |
 | CRC queue depth | bng_crc_queue keeps 6 bits of u for a queued leaf, and the assertions WaitingLeafFits and LeafSpacing keep larger leaves and closer spacing out. Under the spacing those assertions allow, the 6-deep queue fills exactly, with no margin. The walk's real spacing is wider. |
