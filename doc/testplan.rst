@@ -1235,7 +1235,7 @@ merges the data that both make test runs wrote. A check that fails is
 reported and the others run to the end, and CI fails if any check failed.
 
 make lint also runs make lint-top on the top-level testbench files of the ue
-build, which took 58 s here. After its own rows, make mutants runs the
+build, which took 58 s and 60 s of wall time in two runs here. After its own rows, make mutants runs the
 simulation rows of ``dv/formal/faults.tsv`` (section 6.4), MUTANT_JOBS at a
 time. Each row rebuilds one testbench model in its copy, and every C++ file
 that the row leaves unchanged comes from the compiler cache, which make test

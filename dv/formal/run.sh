@@ -13,9 +13,8 @@
 # sim:<target> [VARIABLE=value...]:<assertion> is applied to a copy of the
 # whole tree instead, and is caught only when that make command fails there
 # with the assertion failing in one of its logs. The word sim selects every
-# such row.
-# FORMAL_JOBS runs are started side by side, and each sby run keeps to one
-# process per engine.
+# such row. FORMAL_JOBS runs are started side by side, and each sby run keeps
+# to one process per engine.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
