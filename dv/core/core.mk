@@ -55,7 +55,7 @@ dv_run = if $(2) $(SIM_ARGS) > $(3) 2>&1 && grep -q "^$(1): PASS" $(3); then gre
 
 CORE_DIR      := $(DV_DIR)/tb_core
 CORE_BIN      := $(CORE_DIR)/Vtb_core
-CORE_TB       := $(DV_DPI) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv
+CORE_TB       := $(DV_DPI) dv/core/bng_core_tb_pkg.sv dv/core/tb_core.sv dv/core/bng_walk_check.sv
 
 # Tests run by make test-core, each on CORE_SEED, CORE_JOBS at a time.
 # CORE_STOP_ON_FAIL starts no test after the first failure, as the mutant
