@@ -500,6 +500,13 @@ not checked here.
 N = 32 never occurs, because K is at least 36, so the core tests cover N = 64
 to 512.
 
+tb_core binds ``dv/core/bng_walk_check.sv`` into bng_sc_ctrl. Its assertion
+NoNodeAfterAllFlagged fails when the walk starts a node (issues its first
+chunk) in or after the cycle in which bng_crc reports every path flagged,
+before the next decode start, which is the stop rule of Bingen-SCL Decoder
+Core (section 3). A walk that goes on after that report gives the same
+result a little later, so the ports do not show it.
+
 Three more runs of tb_core are make targets outside make test. Each compares
 every decode with the fixed-point model like the tests above.
 
@@ -1211,14 +1218,82 @@ M35    bng_rntirec   data      test-crc-scan        caught
 M36    bng_sc        control   test-core            caught
 M38    bng_regs      control   test-top             caught
 M39    bng_sc        data      test-core            caught
+M41    bng_sc        data      test-core            caught by a test written for it
 =====  ============  ========  ===================  ================================
 
 M03 is proved equivalent by eqy on bng_sc_lane_fg. M04 changes only entries
 past the node size, which no reader uses, and M08 changes a function only at
 a stage where both sides return 1. Their reasons are given in full in
-``dv/mutants/mutants.tsv``. M19 and M31 survived their first tests and are
-caught by the tests written for them (test-ratrec-cycles, a waiting job taken
-at its set-up hand-off, and test-crc-lag, AllFlaggedLow).
+``dv/mutants/mutants.tsv``. M19, M31 and M41 survived their first tests and
+are caught by the tests written for them (test-ratrec-cycles, a waiting job
+taken at its set-up hand-off, test-crc-lag, AllFlaggedLow, and test-core,
+NoNodeAfterAllFlagged). M41 comes from the probe of section 7.1 and was not
+part of the CI run above.
+
+7.1 Probe of Units with Few Rows
+--------------------------------
+
+Fifteen further faults were drawn in units that had one row or none:
+bng_sc_ctrl, bng_sc_leaf, bng_sc_order, bng_sc_reduce, bng_chanbuf_setup,
+bng_list_sort, bng_crc_queue, bng_regs, bng_dma, bng_sched_endq and
+bng_ratrec_combine. Each was drawn by ``dv/mutants/draw.sh`` with seed 2 into
+a copy of the table, with one file of the unit and the unit's count raised by
+one control or one data row, so the line and its fault were drawn and not
+chosen. bng_chanbuf_llr has no line left to draw, because M14 holds its only
+candidate. Each fault was applied by ``dv/mutants/run.sh`` to a copy under the
+build folder, two at a time, and run against the test that the table's rules
+give it. The table below gives the outcome, and for a survivor the reason.
+
+=============================  =================================  ==============  ==============================
+Line                           Change                             Test            Outcome
+=============================  =================================  ==============  ==============================
+bng_sc_ctrl.sv:349             chunk step condition negated       test-core       killed, no result (random)
+bng_sc_ctrl.sv:225             stop at chunk 3 instead of 0       test-core       survived, added as M41
+bng_sc_leaf.sv:449             first_held_q kept at accept        test-core       killed, HeldOnlyWhenValid
+bng_sc_leaf.sv:321             bit_req default all ones           test-core       killed, ChainOnlyInFlight
+bng_sc_order.sv:113            out_q reset to all ones            test-core       survived, equivalent
+bng_sc_reduce.sv:75            capture_valid_q reset to 1         test-core       survived, equivalent
+bng_chanbuf_setup.sv:38        label write condition negated      test-core       survived, equivalent
+bng_list_sort.sv:47            invalid key {1, all ones}          test-list-sort  survived, equivalent by eqy
+bng_crc_queue.sv:180           pending_o inverted                 test-core       killed, BroadcastsApplied
+bng_crc_queue.sv:148           leaf pushed only when visited      test-core       killed, AnswerWasDue
+bng_regs.sv:628                irq_set default all ones           test-top        survived, equivalent
+bng_dma.sv:217                 issue pointer condition negated    test-top        killed, RingNeverOverfilled
+bng_dma.sv:237                 aw_todo_q adds the address load    test-top        killed, AwTodoInFlight
+bng_sched_endq.sv:59           full_q reset to all ones           test-top        killed, OfferedWhenWritten
+bng_ratrec_combine.sv:43       repetitions subtracted             test-top        killed, SaturatingSum
+=============================  =================================  ==============  ==============================
+
+The survivors are the following:
+
+* bng_sc_ctrl.sv:225 lets the walk go on after every path is flagged, up to
+  the next leaf that is not RATE0 or the fourth chunk of a root step. The
+  leaves are stopped, so the result is unchanged and only arrives later. It
+  also survived test-top and test-crc-scan, the other tests of make test that
+  hold bng_sc_ctrl. NoNodeAfterAllFlagged (section 4) now catches it.
+* bng_list_sort.sv:47 still gives every invalid candidate the same key, above
+  every valid key, so the order is unchanged. eqy proves bng_list_sort equal
+  to the tree's version (the row's note ``equivalent: eqy bng_list_sort``).
+* bng_sc_order.sv:113 changes a reset value only. out_q is read only while
+  count_q differs from need_q, which both reset to 0, and every start_i loads
+  all of out_q.
+* bng_sc_reduce.sv:75 gives one capture cycle after reset with
+  capture_last_q low, so no done_o. The sums it changes restart at the next
+  first chunk, and busy_o is high in a cycle in which no decode can run.
+* bng_chanbuf_setup.sv:38 writes the labels in every cycle except the done
+  cycle. The labeler is combinational on the stored mask and N, which are held
+  from its start (InputsHeld) until the buffer is loaded again, so the labels
+  are final from the cycle before done. A decode reads a buffer's labels only
+  after its labels_done flag is set, and the labeler points at another buffer
+  only after the next load_done.
+* bng_regs.sv:628 sets bit WATERMARK of irq_latched_q, which neither the
+  IRQ_STATUS read nor irq_o uses, because both take that bit from the DMA's
+  level. It survived all 75 runs of test-top.
+
+The four survivors of bng_sc_order, bng_sc_reduce, bng_chanbuf_setup and
+bng_regs change the reset value or the update of a register that eqy matches
+by name, so eqy cannot show them equivalent, and the reasons above were not
+checked by a tool. They are not rows of the table.
 
 8. Continuous Integration
 =========================

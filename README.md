@@ -97,7 +97,7 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make lint-top` | | Verilator `-Wall` on the top-level testbench files |
 | `make coverage` | CI | merges the coverage data of both builds' `make test`, line and branch per unit and every cover point |
 | `make formal` | CI | SymbiYosys proofs of order, ownership, selection, combining and the leaf's rounds |
-| `make mutants` | CI | the 30 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | CI | the 31 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make mutants-draw` | | draws mutant rows for a unit that has fewer than its share |
 | `make formal-faults` | | planted faults that each proof must catch |
 | `make eqy-chanbuf` | | eqy proof that bng_chanbuf equals its version at commit `CHANBUF_REF` |
@@ -158,7 +158,7 @@ Model, section 7.
 | Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. Tests single, multi, random, big_e and rm_boundary pass with the netlists of bng_ingress and bng_ratrec in the RTL of the rest (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
 | Proofs | every proof passes, a bounded one states its depth | 34 of 34, 33 unbounded and one cover at depth 24 | `make formal` |
-| Mutants | 30 faults, each caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent (M03), 2 waived (M04, M08) | `make mutants` |
+| Mutants | 30 faults, each caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent (M03), 2 waived (M04, M08) in the CI run of the first 30 rows. M41, added from a probe of 15 further faults (Bingen-SCL Test Plan, section 7.1), is caught when run alone | `make mutants`, `make mutants MUTANT_IDS=M41` |
 
 ## 4 Other Measured Figures
 
