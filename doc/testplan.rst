@@ -1269,8 +1269,9 @@ The survivors are the following:
 * bng_sc_ctrl.sv:225 lets the walk go on after every path is flagged, up to
   the next leaf that is not RATE0 or the fourth chunk of a root step. The
   leaves are stopped, so the result is unchanged and only arrives later. It
-  also survived test-top and test-crc-scan, the other tests of make test that
-  hold bng_sc_ctrl. NoNodeAfterAllFlagged (section 4) now catches it.
+  also survived test-top and test-crc-scan, the other tests of make test in
+  the ue build that hold bng_sc_ctrl. The scan build's test-top was not run
+  on it. NoNodeAfterAllFlagged (section 4) now catches it.
 * bng_list_sort.sv:47 still gives every invalid candidate the same key, above
   every valid key, so the order is unchanged. eqy proves bng_list_sort equal
   to the tree's version (the row's note ``equivalent: eqy bng_list_sort``).
@@ -1288,12 +1289,13 @@ The survivors are the following:
   only after the next load_done.
 * bng_regs.sv:628 sets bit WATERMARK of irq_latched_q, which neither the
   IRQ_STATUS read nor irq_o uses, because both take that bit from the DMA's
-  level. It survived all 75 runs of test-top.
+  level.
 
 The four survivors of bng_sc_order, bng_sc_reduce, bng_chanbuf_setup and
 bng_regs change the reset value or the update of a register that eqy matches
 by name, so eqy cannot show them equivalent, and the reasons above were not
-checked by a tool. They are not rows of the table.
+checked by a tool. Each of them also survived all 75 runs of test-top in the
+ue build. They are not rows of the table.
 
 8. Continuous Integration
 =========================
