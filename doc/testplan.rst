@@ -1233,10 +1233,10 @@ part of the CI run above.
 7.1 Probe of Units with Few Rows
 --------------------------------
 
-Fifteen further faults were drawn in units that had one row or none:
-bng_sc_ctrl, bng_sc_leaf, bng_sc_order, bng_sc_reduce, bng_chanbuf_setup,
-bng_list_sort, bng_crc_queue, bng_regs, bng_dma, bng_sched_endq and
-bng_ratrec_combine. Each was drawn by ``dv/mutants/draw.sh`` with seed 2 into
+Fifteen further faults were drawn in module files that held one row or
+none, and in bng_regs, which held two: bng_sc_ctrl, bng_sc_leaf, bng_sc_order,
+bng_sc_reduce, bng_chanbuf_setup, bng_list_sort, bng_crc_queue, bng_regs,
+bng_dma, bng_sched_endq and bng_ratrec_combine. Each was drawn by ``dv/mutants/draw.sh`` with seed 2 into
 a copy of the table, with one file of the unit and the unit's count raised by
 one control or one data row, so the line and its fault were drawn and not
 chosen. bng_chanbuf_llr has no line left to draw, because M14 holds its only
