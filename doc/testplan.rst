@@ -1271,7 +1271,9 @@ The survivors are the following:
   leaves are stopped, so the result is unchanged and only arrives later. It
   also survived test-top and test-crc-scan, the other tests of make test in
   the ue build that hold bng_sc_ctrl. The scan build's test-top was not run
-  on it. NoNodeAfterAllFlagged (section 4) now catches it.
+  on it. NoNodeAfterAllFlagged (section 4) now catches it in the random
+  test, the first of test-core. make mutants MUTANT_IDS=M41 killed the row in
+  70 s, build of the copy included, on a machine loaded by other builds.
 * bng_list_sort.sv:47 still gives every invalid candidate the same key, above
   every valid key, so the order is unchanged. eqy proves bng_list_sort equal
   to the tree's version (the row's note ``equivalent: eqy bng_list_sort``).
