@@ -84,10 +84,17 @@ export CORE_UTILIZATION = $(patsubst $(BNG_UNIT):%,%,$(filter $(BNG_UNIT):%,$(BN
 endif
 export PLACE_DENSITY_LB_ADDON = 0.20
 
-# Pins on two layer pairs at every track
+# Pins on two layer pairs
 # A unit alone has far more ports than its area gives room for at the default
 # spacing (3,112 pins of bng_sc_ctrl against 1,652 places), so the pins use the
-# upper layers as well.
+# upper layers as well. Pins are two tracks apart where they fit, because at
+# one track the router of bng_dma left two M5 spacing violations between clk_i
+# and its neighbouring pins. The units with a pin utilization above keep one.
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
+
+ifneq ($(filter $(BNG_UNIT):%,$(BNG_PIN_UTILIZATION)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
