@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 6
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
 prove: smtbmc yices

@@ -343,14 +343,15 @@ module fv_crc_walk
   // Cover
   // ==========================================================================
 
-  // Leaves at exactly the proved spacing
+  // A single bit at exactly the proved spacing, and a wide RATE1 leaf one
+  // cycle behind it, its first offer coming a cycle later than a single bit's
   logic bit_at_spacing;
   logic wide_at_spacing;
 
   assign bit_at_spacing = leaf_valid && (leaf_info.count == LEAF_INFO_W'(1)) &&
       (u_fv_crc_walk.gap_q == 5'd4);
-  assign wide_at_spacing = leaf_valid && (leaf_info.count >= LEAF_INFO_W'(L - 1)) &&
-      (u_fv_crc_walk.gap_q == 5'd16);
+  assign wide_at_spacing = leaf_valid && (leaf_info.count >= LEAF_INFO_W'(L)) &&
+      (u_fv_crc_walk.gap_q == 5'(2 * (L - 1) + 3));
 
   always_comb begin
     if (rst_ni && booted_q) begin

@@ -30,7 +30,8 @@ for i in $(seq 0 15); do list_sort+=" list_sort/l$i"; done
 for k in $(seq 0 7); do list_sort+=" list_sort/r$k"; done
 
 proofs=${FORMAL_PROOFS:-"$list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8 sched_enum
-                        ownership/ue ownership/scan sc_leaf/prove sc_leaf/cover"}
+                        ownership/ue ownership/scan sc_leaf/prove sc_leaf/cover crc_walk/prove crc_walk/cover
+                        crc_queue/contract crc_queue/walk crc_queue/fill crc_queue/walk_fill"}
 table=dv/formal/faults.tsv
 fault_depth=${FORMAL_FAULT_DEPTH:-10}
 sim_limit=${FORMAL_SIM_TIMEOUT:-1800}
@@ -42,6 +43,10 @@ seed=${FORMAL_SEED:-7}
 # full-size unit for ten cycles and took over four minutes on a loaded machine.
 declare -A long_limit=([ratrec_combine]=$((limit * 2)))
 for i in $(seq 0 15); do long_limit[list_sort/l$i]=$((limit * 3 / 2)); done
+
+# Base-case depths above FORMAL_FAULT_DEPTH. A fault in the CRC queue shows
+# only once a leaf of 13 visits has been followed by several short ones.
+declare -A long_fault_depth=([crc_queue/contract]=24 [crc_queue/walk]=28)
 
 # Runs the command once per word of $2 with at most $jobs at a time
 run_parallel() {
@@ -155,7 +160,7 @@ case ${1:-} in
 
     # One fault in its own copy, leaving its result line in the copy
     try_fault() {
-      local name=$1 proof file old new tree sby_file status engine kind seconds caught
+      local name=$1 proof file old new tree sby_file depth status engine kind seconds caught
       IFS=$'\t' read -r name proof file old new < <(awk -F'\t' -v n="$name" '$1 == n' "$table")
       tree=$out/faults/$name
       rm -f "$tree.result"
@@ -181,8 +186,9 @@ case ${1:-} in
       # The base case of a k-induction proof is deepened in the copy, so that
       # the fault shows as a counterexample from reset
       sby_file=$tree/dv/formal/${proof%%/*}.sby
-      if grep -qE '^([a-z0-9]+: )?smtbmc' "$sby_file" && grep -qE '^([a-z0-9]+: )?mode prove' "$sby_file"; then
-        sed -i -E "s/^(([a-z0-9]+: )?depth) [0-9]+$/\1 $fault_depth/" "$sby_file"
+      depth=${long_fault_depth[$proof]:-$fault_depth}
+      if grep -qE '^([a-z0-9_]+: )?smtbmc' "$sby_file" && grep -qE '^([a-z0-9_]+: )?mode prove' "$sby_file"; then
+        sed -i -E "s/^(([a-z0-9_]+: )?depth) [0-9]+$/\1 $depth/" "$sby_file"
       fi
       IFS='|' read -r status engine kind seconds < <(run_proof "$tree" "$tree/work" "$proof") ||
         status=ERROR
