@@ -209,6 +209,10 @@ module fv_crc_walk
   // Helpers
   // ==========================================================================
 
+  // Invariants of the walk, the leaf and the model of bng_list that
+  // k-induction needs to rule out unreachable starting states. The states of
+  // bng_sc_ctrl are compared by their encoding: StIdle 0, StRun 1,
+  // StWaitLeaf 2, StStop 5 and StEnd 6.
   logic [4:0] gap;
   logic [2:0] rounds;
   logic [2:0] leaf_last_round;
@@ -251,7 +255,8 @@ module fv_crc_walk
        (u_leaf.log_q <= 4'(LEAF_LOG_MAX) || (u_leaf.kind_q == LEAF_REP)) &&
        (u_leaf.last_round_q == leaf_last_round) &&
        (u_leaf.round_q <= u_leaf.last_round_q));
-  // States StRun and StWaitLeaf of the walk controller
+
+  // Node, size and kind of the step in StRun and StWaitLeaf
   assign ctrl_consistent = !((u_ctrl.state_q == 3'd1) || (u_ctrl.state_q == 3'd2)) ||
       ((u_ctrl.state_q != 3'd1) || (u_ctrl.chunk_q <= u_ctrl.chunk_last)) &&
       ((u_ctrl.state_q != 3'd2) || u_ctrl.final_q || (u_ctrl.chunk_q == '0)) &&
@@ -265,12 +270,15 @@ module fv_crc_walk
         ((u_ctrl.kind_q == LEAF_RATE0) || (u_ctrl.kind_q == LEAF_BIT) ||
          (u_ctrl.kind_q == LEAF_REP) || (u_ctrl.child_log <= 4'(LEAF_LOG_MAX))) &&
         (u_ctrl.kind_q inside {LEAF_RATE0, LEAF_BIT, LEAF_REP, LEAF_RATE1, LEAF_SPC})));
+
   assign rep_pending = (gap != '0) && ((u_ctrl.state_q != 3'd1) || !u_ctrl.leaf_q ||
       (u_ctrl.kind_q != LEAF_REP) || (u_ctrl.chunk_q == '0) || u_leaf.pending_q || u_ctrl.early_q);
+
   // A selecting leaf keeps the controller in StWaitLeaf or StStop, and a REP
   // leaf also in StRun while its chunks issue
   assign walk_waits = !u_leaf.pending_q || (u_ctrl.state_q == 3'd2) || (u_ctrl.state_q == 3'd5) ||
       ((u_ctrl.state_q == 3'd1) && (u_leaf.kind_q == LEAF_REP));
+
   // Checked once the first round is loaded, because the leaf loads its round
   // count with that round
   assign rounds_in_order = !u_leaf.flip_leaf ||
@@ -280,11 +288,13 @@ module fv_crc_walk
        ((u_leaf.req_round_q == u_leaf.round_q + 1'b1) && u_leaf.inflight_q) ||
        ((u_leaf.req_round_q + 1'b1 == u_leaf.round_q) && u_ctrl.early_q)) &&
       (u_leaf.req_round_q <= u_leaf.last_round_q);
+
   assign sums_before_rounds = (!(u_leaf.reduce_busy || u_leaf.sum_held_q) ||
       !u_leaf.flip_leaf || ((u_leaf.round_q == '0) && !u_leaf.inflight_q)) &&
       (!(u_leaf.reduce_busy && u_leaf.reduce_rep) || u_ctrl.early_q ||
        (u_leaf.pending_q && (u_leaf.kind_q == LEAF_REP))) &&
       (!(u_leaf.pending_q && (u_leaf.kind_q == LEAF_REP) && u_leaf.reduce_busy) || u_leaf.reduce_rep);
+
   // The order finds a rank a cycle, two for every round of two cycles
   assign ranks_due = 5'(2 * u_leaf.round_q) + 5'(u_leaf.spc) + 5'd2;
   assign ranks_ahead = !u_leaf.flip_leaf ||
@@ -293,6 +303,8 @@ module fv_crc_walk
        (u_leaf.ranked == u_leaf.u_order.need_q)) &&
       (!u_leaf.first_held_q || (u_leaf.ranked >= 4'(u_leaf.spc) + 4'd1) ||
        (u_leaf.ranked == u_leaf.u_order.need_q));
+
+  // Requests and the model of bng_list
   assign held_taken = !(u_leaf.sum_held_q || u_leaf.first_held_q) || !list_busy_q;
   assign no_step_selecting = !u_leaf.pending_q || !step_valid || (u_leaf.kind_q == LEAF_REP);
   assign select_answers = (u_leaf.inflight_q == list_busy_q) &&
@@ -304,7 +316,7 @@ module fv_crc_walk
   assign ranks_bounded = (u_leaf.u_order.count_q <= u_leaf.u_order.need_q) &&
       (u_leaf.u_order.need_q <= 4'(L));
 
-  // States StIdle, StStop and StEnd of the walk controller
+  // Decode boundaries and the checker's counts
   assign idle_between_decodes = !((u_ctrl.state_q == 3'd0) || (u_ctrl.state_q == 3'd6)) ||
       (leaf_idle && !list_busy_q);
   assign stop_is_early = (u_ctrl.state_q != 3'd5) || u_ctrl.early_q;

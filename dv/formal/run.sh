@@ -45,8 +45,9 @@ declare -A long_limit=([ratrec_combine]=$((limit * 2)))
 for i in $(seq 0 15); do long_limit[list_sort/l$i]=$((limit * 3 / 2)); done
 
 # Base-case depths above FORMAL_FAULT_DEPTH. A fault in the CRC queue shows
-# only once a leaf of 13 visits has been followed by several short ones.
-declare -A long_fault_depth=([crc_queue/contract]=24 [crc_queue/walk]=28)
+# only once a leaf of 13 visits has been followed by several short ones, and
+# a fault in the leaf spacing once a leaf has followed another.
+declare -A long_fault_depth=([crc_queue/contract]=24 [crc_queue/walk]=32 [crc_walk/prove]=20)
 
 # Runs the command once per word of $2 with at most $jobs at a time
 run_parallel() {
