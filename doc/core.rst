@@ -226,6 +226,30 @@ its leaf_valid, and in the next cycle when the queue is empty and the leaf
 needs one visit. Assertions check the spacing, that the queue never overflows
 and that a waiting leaf fits its entry.
 
+The walk keeps two cycles more than that spacing. After a leaf's last
+broadcast the walk issues its next step in the following cycle, the next
+leaf offers its first round no earlier than the cycle after its step, and
+bng_list broadcasts two cycles after it accepts. A leaf with b information
+bits therefore comes at least 2 max(1, min(7, b)) + 2 cycles after the
+previous leaf or the decode start. A single bit can come at exactly that
+spacing, and a RATE1 leaf of eight or more bits one cycle later. The table
+below gives the largest queue each spacing allows, with the visit bound above.
+
+=====================================  ==========  ========
+Spacing                                required    walk
+=====================================  ==========  ========
+leaves waiting at most                 6           3
+bits of a waiting leaf at most         6           5
+queue entries left free                0           3
+bits left free in an entry             0           1
+=====================================  ==========  ========
+
+make formal proves the walk's spacing on bng_sc_ctrl and bng_sc_leaf, and
+both columns on bng_crc_queue with the visit bound assumed (Bingen-SCL Test
+Plan, section 6). Leaf sizes are powers of two, so a leaf carries 1, 2, 3, 4,
+7, 8, 15, 16, 31 or 32 bits, and the widest leaf that can wait at the walk's
+spacing has four bits. The proof does not use the leaf set and gives five.
+
 5.3 Checks and Decided Bits
 ---------------------------
 

@@ -800,7 +800,8 @@ the copies are instrumented.
 
 SymbiYosys proves the properties that simulation reaches least reliably:
 order, nothing lost or duplicated, the L smallest of 2L candidates, exclusive
-ownership of a CCE store buffer and release within a cycle. The properties sit
+ownership of a CCE store buffer, release within a cycle, and the spacing of
+the leaves against the depth of the CRC queue. The properties sit
 in checker modules in ``dv/formal``, bound to the units with ``bind``, so the
 RTL is not changed. Each property exists twice. With BNG_FORMAL defined it is
 a clocked assertion of one expression, the only form SymbiYosys reads. Without
@@ -833,54 +834,76 @@ only.
 The table below gives the result of one make formal run with FORMAL_JOBS = 4,
 on a machine shared with other builds (load average 40 to 46).
 
-==================  =====================  ============================================  =====================  =======
-Proof               Unit and size          Properties                                    Engine and result      Time
-==================  =====================  ============================================  =====================  =======
-fifo/d4w3           bng_fifo, depth 4,     CountExact, EmptyExact, FullExact,            abc pdr, unbounded     5 s
-                    width 3                FollowedInside, FollowedLeavesInOrder
-fifo/d3w2           bng_fifo, depth 3,     as above, with pointers that wrap below a     abc pdr, unbounded     3 s
-                    width 2                power of two
-ratrec_combine      bng_ratrec_combine,    SaturatingSum, NeverMinus128                  smtbmc bitwuzla,       52 s
-                    full size                                                            unbounded
-                                                                                         (k-induction, 2)
-sched_endq/d4       bng_sched_endq,        HeadInOrder, LeaveInOrder, EmitIsHandshake,   smtbmc bitwuzla,       6 s
-                    depth 4, 3 writers     OfferedWhenWritten, LeaveIntact               unbounded
-                                                                                         (k-induction, 4)
-sched_endq/d8       bng_sched_endq,        as above                                      smtbmc bitwuzla,       12 s
-                    depth 8 as built,                                                    unbounded
-                    3 writers                                                            (k-induction, 4)
-list_sort/li        bng_list_sort,         RankCounted and RanksDistinct of candidate    smtbmc bitwuzla,       68 s
-                    full size (L = 8,      i, one task for each i from 0 to 15           unbounded
-                    16-bit metrics)                                                      (k-induction, 3)
-list_sort/rk        bng_list_sort,         LatencyTwo and SurvivorRanked of survivor k,  smtbmc bitwuzla,       21 s
-                    full size              one task for each k from 0 to 7, rank         unbounded
-                                           lemmas assumed                                (k-induction, 3)
-sched_enum          bng_sched_enum, two    OfferWhileIssuing, OfferIntoFreeOutput,       smtbmc bitwuzla,       12 s
-                    cores, as built        ValidFromOffer, HeldUntilAccepted,            unbounded
-                                           JobOfRunningOccasion, HelperPipeIssuing       (k-induction, 3)
-ownership/ue        bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       24 s
-                    bng_sched (ue, two     OfferKeepsOwned, ReadKeepsOwned,              unbounded
-                    cores), enumerator     StartNotIntoFill, ReleasedNextCycle,          (k-induction, 3)
-                    free                   HeldKeepsOwned, HeldStaysEmpty,
-                                           StoreNotWrittenWhileOwned, FillNeverOwned,
-                                           FirstBeatWaits
-ownership/scan      as above, scan build,  as above                                      smtbmc bitwuzla,       20 s
-                    scan enumerator free                                                 unbounded
-                                                                                         (k-induction, 3)
-sc_leaf/prove       bng_sc_leaf request    ChainTakenWhenOffered, ChainOnlyInFlight,     abc pdr, unbounded     32 s
-                    register, with a       OneLoadPerCycle, ReqNotOverwritten,
-                    model of bng_list      NoLateRound, NoFlipStall, RanksInTime,
-                    (fv_sc_leaf.sv)        SelectAnswersLeaf, NoStepWhileSelecting
-sc_leaf/cover       bng_sc_leaf            Rate1LargestDone, SpcLargestDone,             smtbmc yices, cover,   22 s
-                                           FirstAsAddLeaves, ChainAccepted,              depth 24
-                                           FlipAbandoned
-==================  =====================  ============================================  =====================  =======
+====================  =====================  ============================================  =====================  =======
+Proof                 Unit and size          Properties                                    Engine and result      Time
+====================  =====================  ============================================  =====================  =======
+fifo/d4w3             bng_fifo, depth 4,     CountExact, EmptyExact, FullExact,            abc pdr, unbounded     5 s
+                      width 3                FollowedInside, FollowedLeavesInOrder
+fifo/d3w2             bng_fifo, depth 3,     as above, with pointers that wrap below a     abc pdr, unbounded     3 s
+                      width 2                power of two
+ratrec_combine        bng_ratrec_combine,    SaturatingSum, NeverMinus128                  smtbmc bitwuzla,       52 s
+                      full size                                                            unbounded
+                                                                                           (k-induction, 2)
+sched_endq/d4         bng_sched_endq,        HeadInOrder, LeaveInOrder, EmitIsHandshake,   smtbmc bitwuzla,       6 s
+                      depth 4, 3 writers     OfferedWhenWritten, LeaveIntact               unbounded
+                                                                                           (k-induction, 4)
+sched_endq/d8         bng_sched_endq,        as above                                      smtbmc bitwuzla,       12 s
+                      depth 8 as built,                                                    unbounded
+                      3 writers                                                            (k-induction, 4)
+list_sort/li          bng_list_sort,         RankCounted and RanksDistinct of candidate    smtbmc bitwuzla,       68 s
+                      full size (L = 8,      i, one task for each i from 0 to 15           unbounded
+                      16-bit metrics)                                                      (k-induction, 3)
+list_sort/rk          bng_list_sort,         LatencyTwo and SurvivorRanked of survivor k,  smtbmc bitwuzla,       21 s
+                      full size              one task for each k from 0 to 7, rank         unbounded
+                                             lemmas assumed                                (k-induction, 3)
+sched_enum            bng_sched_enum, two    OfferWhileIssuing, OfferIntoFreeOutput,       smtbmc bitwuzla,       12 s
+                      cores, as built        ValidFromOffer, HeldUntilAccepted,            unbounded
+                                             JobOfRunningOccasion, HelperPipeIssuing       (k-induction, 3)
+ownership/ue          bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       24 s
+                      bng_sched (ue, two     OfferKeepsOwned, ReadKeepsOwned,              unbounded
+                      cores), enumerator     StartNotIntoFill, ReleasedNextCycle,          (k-induction, 3)
+                      free                   HeldKeepsOwned, HeldStaysEmpty,
+                                             StoreNotWrittenWhileOwned, FillNeverOwned,
+                                             FirstBeatWaits
+ownership/scan        as above, scan build,  as above                                      smtbmc bitwuzla,       20 s
+                      scan enumerator free                                                 unbounded
+                                                                                           (k-induction, 3)
+sc_leaf/prove         bng_sc_leaf request    ChainTakenWhenOffered, ChainOnlyInFlight,     abc pdr, unbounded     32 s
+                      register, with a       OneLoadPerCycle, ReqNotOverwritten,
+                      model of bng_list      NoLateRound, NoFlipStall, RanksInTime,
+                      (fv_sc_leaf.sv)        SelectAnswersLeaf, NoStepWhileSelecting
+sc_leaf/cover         bng_sc_leaf            Rate1LargestDone, SpcLargestDone,             smtbmc yices, cover,   22 s
+                                             FirstAsAddLeaves, ChainAccepted,              depth 24
+                                             FlipAbandoned
+crc_walk/prove        bng_sc_ctrl and        WalkSpacing, HelperRoundSpacing,              smtbmc yices,          104 s
+                      bng_sc_leaf, all code  HelperLeafRounds and 18 helpers of the        unbounded
+                      sizes, with a model    harness                                       (k-induction, 6)
+                      of bng_list
+                      (fv_crc_walk.sv)
+crc_walk/cover        as above               BitLeafAtSpacing, WideLeafAtSpacing           smtbmc yices, cover,   117 s
+                                                                                           depth 24
+crc_queue/contract    bng_crc_queue as       QueueNeverFull, WaitingLeafFits and five      smtbmc yices,          40 s
+                      built, leaves at the   helpers                                       unbounded
+                      required spacing                                                     (k-induction, 4)
+                      (fv_crc_queue.sv)
+crc_queue/walk        bng_crc_queue, leaves  as above, with WaitingLeaves and              smtbmc yices,          12 s
+                      at the walk's spacing  WaitingLeafBits                               unbounded
+                                                                                           (k-induction, 4)
+crc_queue/fill        as contract            QueueFilled, SixBitLeafWaits                  smtbmc yices, cover,   11 s
+                                                                                           depth 24
+crc_queue/walk_fill   as walk                ThirdLeafWaits, FiveBitLeafWaits              smtbmc yices, cover,   46 s
+                                                                                           depth 32
+====================  =====================  ============================================  =====================  =======
 
 sc_leaf.sby also holds a bounded task of depth 48 (sc_leaf/bmc), which make
 formal does not run, because sc_leaf/prove holds without a bound. The list_sort
 rows give the longest task of each group (the lemma tasks took
 36 s to 68 s, the survivor tasks 12 s to 21 s). The whole run took 4 minutes
-58 seconds of wall time.
+58 seconds of wall time. The crc_walk and crc_queue rows come from a later
+run of those six proofs alone (make formal with FORMAL_PROOFS set to them and
+FORMAL_JOBS = 2), which took 3 minutes 12 seconds of wall time on the same
+machine at a load average of about 20. The whole list has not been run
+together since they were added.
 
 The properties state the following rules.
 
@@ -939,6 +962,23 @@ The properties state the following rules.
   answers a request of the leaf, and the walk issues no step while a
   single-bit, RATE1 or SPC leaf has a selection pending. Each of these is also a concurrent assertion of
   bng_sc_leaf or bng_list.
+* Leaf spacing of the walk (Bingen-SCL Decoder Core, section 5.2). A leaf
+  with b information bits comes at least 2 max(1, min(7, b)) + 2 cycles after
+  the previous leaf or the decode start (WalkSpacing). It rests on two
+  helpers of the checker: the k-th broadcast since the previous leaf comes at
+  least 2k + 2 cycles after it (HelperRoundSpacing), and a leaf ends with at
+  least max(1, min(7, b)) broadcasts (HelperLeafRounds). The node labels and
+  the code size are free in every decode, so the proof covers every frozen
+  set and every N from 32 to 512, and the flags from bng_crc are free, so it
+  covers early termination at any point. The covers show a single bit at
+  exactly that spacing and a RATE1 leaf of eight or more bits one cycle
+  behind it.
+* CRC queue depth. At the required spacing the queue never overflows
+  (QueueNeverFull) and a waiting leaf fits its entry (WaitingLeafFits). At
+  the walk's spacing at most three leaves wait (WaitingLeaves), each of at
+  most five bits (WaitingLeafBits). The covers reach six waiting leaves and a
+  waiting leaf of six bits at the required spacing, and three and five at the
+  walk's, so the bounds are exact for the queue and its visit bound.
 
 The sizes of bng_ratrec_combine and bng_list_sort come from bng_pkg and cannot
 be reduced, so both are proved at full size. bng_sched_endq is proved at depth
@@ -1001,6 +1041,15 @@ sc_leaf         the walk controller starts and ends a decode only while the
                 no step after a stop, and offers leaves of the sizes of the
                 leaf set. bng_list is modelled in the harness, with active
                 slots filled from slot 0
+crc_walk        code sizes from 32 to 512 at each decode start. bng_list
+                is modelled as in sc_leaf, with active slots filled from
+                slot 0. Labels, LLRs, flags from bng_crc and the result
+                latch of bng_crc are free
+crc_queue       a decode starts only while the queue is idle, a leaf has 1
+                to 32 bits and keeps the spacing of the task. In place of
+                bng_crc_table a visit takes one to four of the leaf's bits
+                left, and a leaf of b bits ends by its visit of the bound
+                in Bingen-SCL Decoder Core, section 5.1
 ==============  ===========================================================
 
 In ownership/ue and ownership/scan the enumerator (bng_sched_enum or
@@ -1028,7 +1077,14 @@ four that tie the reference to the queue's storage. The ownership proofs have
 HelperHold, which ties the checker's hold flag to the scheduler's, and
 HelperStartConsumesValid, which states that a starting or running occasion's
 buffer has its valid flag clear. sched_enum has HelperPipeIssuing, which
-states that a picked job waits only while its occasion issues or is flushed.
+states that a picked job waits only while its occasion issues or is flushed. crc_walk has helpers that tie the walk
+controller, the leaf and the model of bng_list together (a selecting leaf
+holds the walk, the rounds of a leaf follow its kind and size, the order
+finds its ranks ahead of the rounds), and crc_queue has
+HelperBacklog, which bounds the sum of the visits left within the visit
+bound, the waiting leaves and the cycles since the last leaf, and four on the
+FIFO's pointers, the waiting entries, the leaf being visited and the first
+leaf of a decode (with HelperSameGap in crc_queue/walk).
 
 6.4 Faults
 ----------
@@ -1078,6 +1134,13 @@ enum_offer_in_flush        sched_enum      OfferWhileIssuing
 own_hold_not_owned         ownership/scan  HeldKeepsOwned
 leaf_chain_as_first        sc_leaf/prove   FirstTakenWhenOffered
 leaf_chain_as_sum          sc_leaf/prove   SumTakenWhenOffered
+queue_one_short            crc_queue/      QueueNeverFull
+                           contract
+queue_entry_narrow         crc_queue/      WaitingLeafFits
+                           contract
+queue_depth_two            crc_queue/walk  QueueNeverFull
+walk_leaf_each_round       crc_walk/prove  HelperGoSpaced
+walk_count_doubled         crc_walk/prove  HelperLeafRounds, WalkSpacing
 =========================  ==============  =====================================================
 
 For fifo_read_wrap abc pdr reports a counterexample, which yosys-witness then
@@ -1105,22 +1168,6 @@ are not part of that run and were caught when run alone by make formal-faults.
 The two leaf faults offer a chained round as a first round or as a sum,
 without its chain bit, while bng_list is busy.
 
-Rows whose proof column reads sim:<target>:<assertion> check the concurrent
-forms in simulation. Such a row is applied to a copy of the whole tree under
-the build folder, and make <target> runs in the copy on SEED. The target may
-carry make variables, and it stops at its first failure, as in the mutant
-copies. The row is caught only when the target fails and the named assertion
-is reported failing in one of the copy's logs. A build error, a run past
-FORMAL_SIM_TIMEOUT (1,800 s) or a failure of any other check leaves it
-uncaught. Verilator ends a simulation at the first failing assertion, so each
-fault was chosen to make its own assertion fail first. make formal-faults
-runs these rows with the proof rows, FORMAL_FAULTS=sim runs them alone, and
-make mutants runs them in CI after its own rows (section 8).
-
-The table below gives the simulation rows and the assertion that failed in
-each, in make formal-faults FORMAL_FAULTS=sim.
-
-=========================  ===========  ==========================================  =========================
 Fault                      Unit         Test                                        Failed assertion
 =========================  ===========  ==========================================  =========================
 store_read_other_buffer    bng_ratrec   test-top-single                             StoreReadOwned
@@ -1156,7 +1203,35 @@ repetition sum, and fifo_read_write_slot reads the FIFO at the write pointer
 tb_list_sort alone, because a change of bng_list_sort also recompiles the
 largest files of tb_list, which took most of the 575 s of a first run with
 both benches.
+=======
+The five faults of crc_queue and crc_walk were run alone by make formal-faults
+with FORMAL_JOBS = 1 and FORMAL_FAULTS set to them, in 76 s to 96 s each. The
+first three shrink the queue to five entries, its entries to five bits and,
+at the walk's spacing, the queue to two entries. The last two give leaf_valid
+at every broadcast of a leaf and double the bit count of a RATE1 leaf.
+walk_leaf_each_round is reported by HelperGoSpaced, a helper of crc_walk,
+which allows no round to be accepted in the cycle of a leaf_valid. A fault in
+the CRC queue shows only once a leaf of 13 visits has been followed by several
+short ones, and a fault in the spacing only once one leaf has followed
+another, so run.sh deepens the base case to 24 cycles for crc_queue/contract,
+32 for crc_queue/walk and 20 for crc_walk/prove, in place of 10.
 
+Rows whose proof column reads sim:<target>:<assertion> check the concurrent
+forms in simulation. Such a row is applied to a copy of the whole tree under
+the build folder, and make <target> runs in the copy on SEED. The target may
+carry make variables, and it stops at its first failure, as in the mutant
+copies. The row is caught only when the target fails and the named assertion
+is reported failing in one of the copy's logs. A build error, a run past
+FORMAL_SIM_TIMEOUT (1,800 s) or a failure of any other check leaves it
+uncaught. Verilator ends a simulation at the first failing assertion, so each
+fault was chosen to make its own assertion fail first. make formal-faults
+runs these rows with the proof rows, FORMAL_FAULTS=sim runs them alone, and
+make mutants runs them in CI after its own rows (section 8).
+
+The table below gives the simulation rows and the assertion that failed in
+each, in make formal-faults FORMAL_FAULTS=sim.
+
+=========================  ===========  ==========================================  ==================
 6.5 Not Proved
 --------------
 
@@ -1165,6 +1240,21 @@ ue enumerator's contract rests, are checked in simulation only, and no proof
 joins the scheduler with either enumerator itself. The offer contract of the
 scan enumerator is checked in simulation only. The whole-set forms of the
 selection properties are checked in simulation only (section 6.2).
+
+The proofs of the CRC queue take the bound on the visits of a leaf (Bingen-SCL
+Decoder Core, section 5.1) as an assumption in place of bng_crc_table. The
+bound is asserted on every leaf in simulation (LeafVisitsBounded in bng_crc)
+and not proved. A proof with bng_crc_table itself did not close: abc pdr ran
+into the four-minute limit, and k-induction at depth 40 was stopped after
+about three minutes. crc_queue proves the
+depth of the queue and the width of its entries, but not that leaves leave
+it in order, once and complete. A fault that held the pop for a cycle while a
+leaf arrived was not caught by crc_queue/contract, and that row was left out
+of the fault table. Order and completeness rest on the bit-exact comparison
+of every decode with the model in make test. crc_walk models bng_list by its
+handshake, as sc_leaf does. The start of a decode only while the CRC queue is
+idle is assumed in crc_queue and asserted in simulation (StartWhenIdle in
+bng_crc and bng_crc_queue).
 
 The same checkers, compiled as concurrent assertions through the bind file
 ``dv/formal/bng_fv.f``, are part of every Verilator build of make test, and

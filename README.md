@@ -229,4 +229,4 @@ weakness found by a test or by reasoning.
 | Two cores completing in one cycle | Core 0's record must be queued first. The assertion CoreZeroQueuedFirst in bng_dma checks it in every simulation, and cover point BothDetectCore0First is reached in ring_both, but no test makes two detecting decodes end in the same cycle. |
 | Counter saturation | Saturation needs 2^32 increments and is not reached in simulation. The assertion Saturates in bng_regs states the rule, but no simulation reaches its condition. |
 | House style not applied everywhere | Enums and structs are declared inside bng_sc_ctrl, bng_chanbuf, bng_crc, bng_ratrec_code, bng_regs, bng_sched_endq and bng_crc_queue rather than in the package, some registers that drive ports are named _o rather than _q (bng_sched, both enumerators, bng_ratrec_code, bng_sc_label, the trace outputs of bng_list), and bng_sched, bng_sched_endq, bng_crc, bng_regs and bng_ratrec have literal widths. They were left because those units were being laid out (Bingen-SCL Design Review, section 7). |
-| CRC queue depth | bng_crc_queue keeps 6 bits of u for a queued leaf, and the assertions WaitingLeafFits and LeafSpacing keep larger leaves and closer spacing out. Under the spacing those assertions allow, the 6-deep queue fills exactly, with no margin. The walk's real spacing is wider. |
+| CRC queue depth | `make formal` proves that the walk keeps every leaf two cycles further from the previous one than bng_crc_queue requires (crc_walk), and that at the walk's spacing at most 3 of the 6 queue entries are used, by leaves of at most 5 of the 6 bits an entry holds (crc_queue). The queue proof assumes the bound on visits per leaf of the constant interleaver table, which is asserted in every simulation but not proved, and it shows depth and width only, not order or completeness (Bingen-SCL Test Plan, section 6.5). |
