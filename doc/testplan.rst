@@ -902,8 +902,10 @@ rows give the longest task of each group (the lemma tasks took
 58 seconds of wall time. The crc_walk and crc_queue rows come from a later
 run of those six proofs alone (make formal with FORMAL_PROOFS set to them and
 FORMAL_JOBS = 2), which took 3 minutes 12 seconds of wall time on the same
-machine at a load average of about 20. The whole list has not been run
-together since they were added.
+machine at a load average of about 20. A second run of the six with
+FORMAL_JOBS = 1 on a lighter load took 98 s, crc_walk/prove 26 s and
+crc_walk/cover 35 s of it. The whole list has not been run together since
+they were added.
 
 The properties state the following rules.
 
