@@ -100,13 +100,17 @@ module bng_sc_label
   // Handshake
   // ==========================================================================
 
+  logic done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_o <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      done_o <= start_i;
+      done_q <= start_i;
     end
   end
+
+  assign done_o = done_q;
 
   // ==========================================================================
   // Assertions
