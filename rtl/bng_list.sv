@@ -189,20 +189,28 @@ module bng_list
   // Trace
   // ==========================================================================
 
+  logic trace_valid_q;
+  sel_bcast_t trace_sel_q;
+  metric_t [L-1:0] trace_metrics_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trace_valid_o <= 1'b0;
+      trace_valid_q <= 1'b0;
     end else begin
-      trace_valid_o <= sort_valid;
+      trace_valid_q <= sort_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sort_valid) begin
-      trace_sel_o     <= sel_o;
-      trace_metrics_o <= renorm;
+      trace_sel_q     <= sel_o;
+      trace_metrics_q <= renorm;
     end
   end
+
+  assign trace_valid_o   = trace_valid_q;
+  assign trace_sel_o     = trace_sel_q;
+  assign trace_metrics_o = trace_metrics_q;
 
   // ==========================================================================
   // Assertions
