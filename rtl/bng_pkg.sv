@@ -252,6 +252,21 @@ package bng_pkg;
   } leaf_info_t;
 
   // ==========================================================================
+  // Core unit states and widths
+  // ==========================================================================
+
+  // Tree walk
+  typedef enum logic [2:0] {
+    SC_CTRL_IDLE      = 3'd0,
+    SC_CTRL_RUN       = 3'd1,
+    SC_CTRL_WAIT_LEAF = 3'd2,
+    SC_CTRL_WAIT_FLAG = 3'd3,
+    SC_CTRL_DRAIN     = 3'd4,
+    SC_CTRL_STOP      = 3'd5,
+    SC_CTRL_END       = 3'd6
+  } sc_ctrl_state_e;
+
+  // ==========================================================================
   // Core result, latched at the final choice
   // ==========================================================================
 

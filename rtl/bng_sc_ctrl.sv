@@ -43,16 +43,6 @@ module bng_sc_ctrl
     input  logic                         all_flagged_i
 );
 
-  typedef enum logic [2:0] {
-    StIdle,
-    StRun,
-    StWaitLeaf,
-    StWaitFlag,
-    StDrain,
-    StStop,
-    StEnd
-  } state_e;
-
   // Leaf set. A node outside it is split.
   function automatic logic is_leaf(node_label_e label, logic [LOG_N_W-1:0] size_log);
     case (label)
@@ -75,8 +65,8 @@ module bng_sc_ctrl
     return LEAF_SPC;
   endfunction
 
-  state_e state_q;
-  state_e state_d;
+  sc_ctrl_state_e state_q;
+  sc_ctrl_state_e state_d;
   logic [LOG_N_W-1:0] n_q;
   logic early_q;
   logic early_d;
@@ -117,7 +107,7 @@ module bng_sc_ctrl
   node_label_e right_label;
   node_label_e [LOG_N_MAX-1:0] sibling_q;
 
-  assign parent_node = (state_q == StIdle) ? InnerW'(1) : node_q[InnerW-1:0];
+  assign parent_node = (state_q == SC_CTRL_IDLE) ? InnerW'(1) : node_q[InnerW-1:0];
   assign left_label  = left_labels[parent_node];
   assign right_label = right_labels[parent_node];
 
@@ -180,7 +170,7 @@ module bng_sc_ctrl
 
   // Descend into a split child, or go to the right sibling after a leaf
   always_comb begin
-    if (state_q == StIdle) begin
+    if (state_q == SC_CTRL_IDLE) begin
       next_right     = 1'b0;
       next_stage     = n_log2_i;
       next_node      = HeapW'(2);
@@ -223,7 +213,7 @@ module bng_sc_ctrl
 
   assign kill = flag_valid_i && all_flagged_i;
   assign stopping = (kill || early_q) && (chunk_q == '0);
-  assign issue = (state_q == StRun) && !stopping && !(leaf_q && (chunk_q == '0) && !leaf_ready_i);
+  assign issue = (state_q == SC_CTRL_RUN) && !stopping && !(leaf_q && (chunk_q == '0) && !leaf_ready_i);
 
   always_comb begin
     state_d   = state_q;
@@ -232,80 +222,80 @@ module bng_sc_ctrl
     load_next = 1'b0;
 
     case (state_q)
-      StIdle: begin
+      SC_CTRL_IDLE: begin
         if (dec_ready_i) begin
-          state_d   = StRun;
+          state_d   = SC_CTRL_RUN;
           early_d   = 1'b0;
           final_d   = 1'b0;
           load_next = 1'b1;
         end
       end
 
-      StRun: begin
+      SC_CTRL_RUN: begin
         if (kill) begin
           early_d = 1'b1;
         end
         if (stopping) begin
-          state_d = StStop;
+          state_d = SC_CTRL_STOP;
         end else if (issue && last_chunk) begin
           if (leaf_q && (kind_q != LEAF_RATE0)) begin
-            state_d = StWaitLeaf;
+            state_d = SC_CTRL_WAIT_LEAF;
             final_d = walk_done;
           end else if (leaf_q && walk_done) begin
-            state_d = StDrain;
+            state_d = SC_CTRL_DRAIN;
           end
           load_next = !(leaf_q && walk_done);
         end
       end
 
-      StWaitLeaf: begin
+      SC_CTRL_WAIT_LEAF: begin
         if (kill || early_q) begin
-          state_d = StStop;
+          state_d = SC_CTRL_STOP;
           early_d = 1'b1;
         end else if (leaf_done_i) begin
-          state_d = final_q ? StWaitFlag : StRun;
+          state_d = final_q ? SC_CTRL_WAIT_FLAG : SC_CTRL_RUN;
         end
       end
 
-      StWaitFlag: begin
+      SC_CTRL_WAIT_FLAG: begin
         if (kill) begin
-          state_d = StEnd;
+          state_d = SC_CTRL_END;
           early_d = 1'b1;
         end else if (last_answer) begin
-          state_d = StEnd;
+          state_d = SC_CTRL_END;
         end
       end
 
-      StDrain: begin
+      SC_CTRL_DRAIN: begin
         if (kill) begin
-          state_d = StStop;
+          state_d = SC_CTRL_STOP;
           early_d = 1'b1;
         end else if (leaf_idle_i && (due_q == '0)) begin
-          state_d = StEnd;
+          state_d = SC_CTRL_END;
         end
       end
 
-      StStop: begin
+      SC_CTRL_STOP: begin
         if (leaf_idle_i) begin
-          state_d = StEnd;
+          state_d = SC_CTRL_END;
         end
       end
 
-      StEnd: begin
+      SC_CTRL_END: begin
         if (!final_wait_i) begin
-          state_d = StIdle;
+          state_d = SC_CTRL_IDLE;
         end
       end
 
       default: begin
-        state_d = StIdle;
+        state_d = SC_CTRL_IDLE;
       end
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
+      state_q   <= SC_CTRL_IDLE;
       early_q   <= 1'b0;
       final_q   <= 1'b0;
       due_q     <= '0;
@@ -331,13 +321,13 @@ module bng_sc_ctrl
         due_q <= due_q - 1'b1;
       end
 
-      if (state_q == StIdle && dec_ready_i) begin
+      if (state_q == SC_CTRL_IDLE && dec_ready_i) begin
         n_q <= n_log2_i;
       end
 
       if (load_next) begin
         right_q <= next_right;
-        root_q  <= (next_stage == ((state_q == StIdle) ? n_log2_i : n_q));
+        root_q  <= (next_stage == ((state_q == SC_CTRL_IDLE) ? n_log2_i : n_q));
         stage_q <= next_stage;
         chunk_q <= '0;
         node_q  <= next_node;
@@ -356,13 +346,13 @@ module bng_sc_ctrl
   // Outputs
   // ==========================================================================
 
-  assign dec_start_o  = (state_q == StIdle) && dec_ready_i;
-  assign dec_end_o    = (state_q == StEnd);
+  assign dec_start_o  = (state_q == SC_CTRL_IDLE) && dec_ready_i;
+  assign dec_end_o    = (state_q == SC_CTRL_END);
   assign early_o      = early_q;
-  assign busy_o       = (state_q != StIdle);
+  assign busy_o       = (state_q != SC_CTRL_IDLE);
   assign n_log2_o     = n_q;
 
-  assign leaf_stop_o  = (kill || early_q) && (state_q != StIdle);
+  assign leaf_stop_o  = (kill || early_q) && (state_q != SC_CTRL_IDLE);
   assign step_valid_o = issue;
   assign step_right_o = right_q;
   assign step_root_o  = root_q;
@@ -386,17 +376,19 @@ module bng_sc_ctrl
   `BNG_ASSERT(RootNotLeaf, dec_start_o |-> !is_leaf(labels[1], n_log2_i))
   `BNG_ASSERT(CodeSizeInRange,
               dec_start_o |-> (int'(n_log2_i) >= LOG_N_MIN) && (int'(n_log2_i) <= LOG_N_MAX))
-  `BNG_ASSERT(DoneOnlyWhenWaiting, leaf_done_i |-> (state_q inside {StWaitLeaf, StStop}))
+  `BNG_ASSERT(DoneOnlyWhenWaiting,
+              leaf_done_i |-> (state_q inside {SC_CTRL_WAIT_LEAF, SC_CTRL_STOP}))
   `BNG_ASSERT(AnswerWasDue, flag_valid_i |-> (due_q != '0) || leaf_valid_i)
   `BNG_ASSERT(DueBounded, due_q != '1)
   `BNG_ASSERT(EndHeldUntilLatched, (dec_end_o && final_wait_i) |=> dec_end_o && $stable(early_o))
   `BNG_ASSERT(LabelFromLookahead, load_next |-> (next_label == labels[next_node]))
-  `BNG_ASSERT(KindMatchesLabel, (state_q == StRun) |-> (leaf_q == is_leaf(labels[node_q], child_log
-                                )))
+  `BNG_ASSERT(KindMatchesLabel, (state_q == SC_CTRL_RUN) |-> (leaf_q == is_leaf(labels[node_q],
+                                                                                child_log)))
   `BNG_ASSERT(
       FlipLeafFits,
       (issue && leaf_q && (kind_q inside {LEAF_RATE1, LEAF_SPC})) |-> (int'(child_log) <= LEAF_LOG_MAX) && (child_log != '0))
-  `BNG_ASSERT(NodeAtChildDepth, (state_q == StRun) |-> ((node_q >> (n_q - child_log)) == HeapW'(1)))
+  `BNG_ASSERT(NodeAtChildDepth,
+              (state_q == SC_CTRL_RUN) |-> ((node_q >> (n_q - child_log)) == HeapW'(1)))
   `BNG_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

@@ -211,8 +211,8 @@ module fv_crc_walk
 
   // Invariants of the walk, the leaf and the model of bng_list that
   // k-induction needs to rule out unreachable starting states. The states of
-  // bng_sc_ctrl are compared by their encoding: StIdle 0, StRun 1,
-  // StWaitLeaf 2, StStop 5 and StEnd 6.
+  // bng_sc_ctrl are compared by their encoding: SC_CTRL_IDLE 0, SC_CTRL_RUN 1,
+  // SC_CTRL_WAIT_LEAF 2, SC_CTRL_STOP 5 and SC_CTRL_END 6.
   logic [4:0] gap;
   logic [2:0] rounds;
   logic [2:0] leaf_last_round;
@@ -256,7 +256,7 @@ module fv_crc_walk
        (u_leaf.last_round_q == leaf_last_round) &&
        (u_leaf.round_q <= u_leaf.last_round_q));
 
-  // Node, size and kind of the step in StRun and StWaitLeaf
+  // Node, size and kind of the step in SC_CTRL_RUN and SC_CTRL_WAIT_LEAF
   assign ctrl_consistent = !((u_ctrl.state_q == 3'd1) || (u_ctrl.state_q == 3'd2)) ||
       ((u_ctrl.state_q != 3'd1) || (u_ctrl.chunk_q <= u_ctrl.chunk_last)) &&
       ((u_ctrl.state_q != 3'd2) || u_ctrl.final_q || (u_ctrl.chunk_q == '0)) &&
@@ -274,8 +274,8 @@ module fv_crc_walk
   assign rep_pending = (gap != '0) && ((u_ctrl.state_q != 3'd1) || !u_ctrl.leaf_q ||
       (u_ctrl.kind_q != LEAF_REP) || (u_ctrl.chunk_q == '0) || u_leaf.pending_q || u_ctrl.early_q);
 
-  // A selecting leaf keeps the controller in StWaitLeaf or StStop, and a REP
-  // leaf also in StRun while its chunks issue
+  // A selecting leaf keeps the controller in SC_CTRL_WAIT_LEAF or SC_CTRL_STOP,
+  // and a REP leaf also in SC_CTRL_RUN while its chunks issue
   assign walk_waits = !u_leaf.pending_q || (u_ctrl.state_q == 3'd2) || (u_ctrl.state_q == 3'd5) ||
       ((u_ctrl.state_q == 3'd1) && (u_leaf.kind_q == LEAF_REP));
 
