@@ -30,25 +30,17 @@ module bng_chanbuf
     input  logic                         dec_release_i
 );
 
-  typedef enum logic [2:0] {
-    BUF_FREE   = 3'd0,
-    BUF_LOAD   = 3'd1,
-    BUF_SETUP  = 3'd2,
-    BUF_READY  = 3'd3,
-    BUF_DECODE = 3'd4
-  } buf_state_e;
+  chanbuf_state_e [NUM_BUFS-1:0] state_q;
+  logic                          load_ptr_q;
+  logic                          dec_ptr_q;
+  logic           [NUM_BUFS-1:0] labels_done_q;
+  logic                          label_buf_q;
+  logic                          label_start_q;
+  logic                          release_q;
+  logic                          dec_busy;
 
-  buf_state_e [NUM_BUFS-1:0] state_q;
-  logic                      load_ptr_q;
-  logic                      dec_ptr_q;
-  logic       [NUM_BUFS-1:0] labels_done_q;
-  logic                      label_buf_q;
-  logic                      label_start_q;
-  logic                      release_q;
-  logic                      dec_busy;
-
-  core_job_t                 job_q         [NUM_BUFS];
-  logic                      label_done;
+  core_job_t                     job_q         [NUM_BUFS];
+  logic                          label_done;
 
   // ==========================================================================
   // Job descriptors
@@ -100,7 +92,7 @@ module bng_chanbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= {NUM_BUFS{BUF_FREE}};
+      state_q       <= {NUM_BUFS{CHANBUF_FREE}};
       load_ptr_q    <= 1'b0;
       dec_ptr_q     <= 1'b0;
       labels_done_q <= '0;
@@ -112,12 +104,12 @@ module bng_chanbuf
       release_q     <= dec_release_i;
 
       if (load_start_i) begin
-        state_q[load_ptr_q]       <= BUF_LOAD;
+        state_q[load_ptr_q]       <= CHANBUF_LOAD;
         labels_done_q[load_ptr_q] <= 1'b0;
       end
 
       if (load_done_i) begin
-        state_q[load_ptr_q] <= BUF_SETUP;
+        state_q[load_ptr_q] <= CHANBUF_SETUP;
         label_buf_q         <= load_ptr_q;
         load_ptr_q          <= !load_ptr_q;
       end
@@ -127,17 +119,17 @@ module bng_chanbuf
       end
 
       for (int b = 0; b < NUM_BUFS; b++) begin
-        if (state_q[b] == BUF_SETUP && labels_done_q[b]) begin
-          state_q[b] <= BUF_READY;
+        if (state_q[b] == CHANBUF_SETUP && labels_done_q[b]) begin
+          state_q[b] <= CHANBUF_READY;
         end
       end
 
       if (dec_start_i) begin
-        state_q[dec_ptr_q] <= BUF_DECODE;
+        state_q[dec_ptr_q] <= CHANBUF_DECODE;
       end
 
       if (dec_release_i) begin
-        state_q[dec_ptr_q] <= BUF_FREE;
+        state_q[dec_ptr_q] <= CHANBUF_FREE;
         dec_ptr_q          <= !dec_ptr_q;
       end
     end
@@ -149,8 +141,8 @@ module bng_chanbuf
   // Decode view
   // ==========================================================================
 
-  assign dec_ready_o = (state_q[dec_ptr_q] == BUF_READY);
-  assign dec_busy    = (state_q[dec_ptr_q] == BUF_DECODE);
+  assign dec_ready_o = (state_q[dec_ptr_q] == CHANBUF_READY);
+  assign dec_busy    = (state_q[dec_ptr_q] == CHANBUF_DECODE);
   assign dec_job_o   = job_q[dec_ptr_q];
 
   // ==========================================================================
@@ -187,11 +179,12 @@ module bng_chanbuf
   `BNG_ASSERT_KNOWN(WriteKnown, chan_we_i)
   `BNG_ASSERT_KNOWN(DecStartKnown, dec_start_i)
   `BNG_ASSERT_KNOWN(DecReleaseKnown, dec_release_i)
-  `BNG_ASSERT(LoadNeedsFreeBuffer, load_start_i |-> state_q[load_ptr_q] == BUF_FREE)
-  `BNG_ASSERT(WriteOnlyIntoLoad, chan_we_i |-> (state_q[load_ptr_q] == BUF_LOAD || load_start_i))
+  `BNG_ASSERT(LoadNeedsFreeBuffer, load_start_i |-> state_q[load_ptr_q] == CHANBUF_FREE)
+  `BNG_ASSERT(WriteOnlyIntoLoad,
+              chan_we_i |-> (state_q[load_ptr_q] == CHANBUF_LOAD || load_start_i))
   `BNG_ASSERT(WriteBelowN, chan_we_i |-> (({chan_addr_i, WordShift'(0)} >> load_n_log2) == '0))
   `BNG_ASSERT(WriteOnce, (chan_we_i && !load_start_i) |-> ((written_q & written_now) == '0))
-  `BNG_ASSERT(DoneOnlyAfterStart, load_done_i |-> state_q[load_ptr_q] == BUF_LOAD)
+  `BNG_ASSERT(DoneOnlyAfterStart, load_done_i |-> state_q[load_ptr_q] == CHANBUF_LOAD)
   `BNG_ASSERT(DoneAllWritten, load_done_i |-> ((written_q | written_now) == words_below_n))
   `BNG_ASSERT(StartNotWithDone, !(load_start_i && load_done_i))
   `BNG_ASSERT(NoLoadIntoDecodeBuffer, chan_we_i |-> !(dec_busy && dec_ptr_q == load_ptr_q))

@@ -255,6 +255,15 @@ package bng_pkg;
   // Core unit states and widths
   // ==========================================================================
 
+  // Channel buffer, one state per buffer
+  typedef enum logic [2:0] {
+    CHANBUF_FREE   = 3'd0,
+    CHANBUF_LOAD   = 3'd1,
+    CHANBUF_SETUP  = 3'd2,
+    CHANBUF_READY  = 3'd3,
+    CHANBUF_DECODE = 3'd4
+  } chanbuf_state_e;
+
   // Tree walk
   typedef enum logic [2:0] {
     SC_CTRL_IDLE      = 3'd0,
