@@ -61,12 +61,8 @@ module bng_crc
 
   localparam seed_table_t Seeds = pad_seeds();
 
-  typedef enum logic [1:0] {
-    FIN_IDLE   = 2'd0,
-    FIN_RANK   = 2'd1,
-    FIN_MARGIN = 2'd2,
-    FIN_READY  = 2'd3
-  } fin_state_e;
+  localparam margin_t MarginMax = {1'b0, {(MARGIN_W - 1) {1'b1}}};
+  localparam margin_t MarginMin = {1'b1, {(MARGIN_W - 1) {1'b0}}};
 
   // ==========================================================================
   // Leaves waiting for their checks
@@ -208,20 +204,20 @@ module bng_crc
   // Final choice
   // ==========================================================================
 
-  fin_state_e                fin_state_q;
-  metric_t    [L-1:0]        fin_metric_q;
-  logic       [L-1:0]        fin_active_q;
-  logic       [L-1:0]        fin_eligible_q;
-  logic                      fin_early_q;
-  logic                      fin_detected_q;
-  logic       [L-1:0][L-1:0] fin_precedes_q;
-  margin_t                   fin_margin_q;
-  logic                      latch;
-  logic                      result_busy_q;
+  crc_fin_state_e                fin_state_q;
+  metric_t        [L-1:0]        fin_metric_q;
+  logic           [L-1:0]        fin_active_q;
+  logic           [L-1:0]        fin_eligible_q;
+  logic                          fin_early_q;
+  logic                          fin_detected_q;
+  logic           [L-1:0][L-1:0] fin_precedes_q;
+  margin_t                       fin_margin_q;
+  logic                          latch;
+  logic                          result_busy_q;
 
   // precedes[a][b]: slot a precedes slot b by metric, then by slot
-  logic       [L-1:0][L-1:0] precedes;
-  logic       [L-1:0]        chosen;
+  logic           [L-1:0][L-1:0] precedes;
+  logic           [L-1:0]        chosen;
 
   always_comb begin
     precedes = '0;
@@ -265,11 +261,11 @@ module bng_crc
 
     margin_wide = {1'b0, runner_up_metric} - {1'b0, chosen_metric};
     if (runner_up == '0) begin
-      margin = margin_t'(16'sh7FFF);
+      margin = MarginMax;
     end else if (!margin_wide[METRIC_W] && margin_wide[METRIC_W-1]) begin
-      margin = margin_t'(16'sh7FFF);
+      margin = MarginMax;
     end else if (margin_wide[METRIC_W] && !margin_wide[METRIC_W-1]) begin
-      margin = margin_t'(16'sh8000);
+      margin = MarginMin;
     end else begin
       margin = margin_t'(margin_wide[METRIC_W-1:0]);
     end
@@ -278,28 +274,28 @@ module bng_crc
   // Ranking waits until every queued leaf has been checked
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fin_state_q <= FIN_IDLE;
+      fin_state_q <= CRC_FIN_IDLE;
     end else begin
       case (fin_state_q)
-        FIN_IDLE: begin
+        CRC_FIN_IDLE: begin
           if (dec_end_i && drained && !leaf_valid_i) begin
-            fin_state_q <= FIN_RANK;
+            fin_state_q <= CRC_FIN_RANK;
           end
         end
-        FIN_RANK: fin_state_q <= FIN_MARGIN;
-        FIN_MARGIN: fin_state_q <= FIN_READY;
-        FIN_READY: begin
+        CRC_FIN_RANK: fin_state_q <= CRC_FIN_MARGIN;
+        CRC_FIN_MARGIN: fin_state_q <= CRC_FIN_READY;
+        CRC_FIN_READY: begin
           if (latch) begin
-            fin_state_q <= FIN_IDLE;
+            fin_state_q <= CRC_FIN_IDLE;
           end
         end
-        default: fin_state_q <= FIN_IDLE;
+        default: fin_state_q <= CRC_FIN_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fin_state_q == FIN_IDLE) begin
+    if (fin_state_q == CRC_FIN_IDLE) begin
       fin_metric_q   <= metrics_i;
       fin_active_q   <= active_i;
       fin_eligible_q <= early_q ? '0 : (active_i & ~flag);
@@ -307,18 +303,18 @@ module bng_crc
       fin_chosen_q   <= '0;
     end
 
-    if (fin_state_q == FIN_RANK) begin
+    if (fin_state_q == CRC_FIN_RANK) begin
       fin_chosen_q   <= chosen;
       fin_detected_q <= (fin_eligible_q != '0);
       fin_precedes_q <= precedes;
     end
 
-    if (fin_state_q == FIN_MARGIN) begin
+    if (fin_state_q == CRC_FIN_MARGIN) begin
       fin_margin_q <= margin;
     end
   end
 
-  assign latch         = (fin_state_q == FIN_READY) && !result_busy_q;
+  assign latch         = (fin_state_q == CRC_FIN_READY) && !result_busy_q;
   assign final_wait_o  = !latch;
   assign dec_release_o = latch;
 
@@ -328,25 +324,25 @@ module bng_crc
 
   // The chosen row holds payload bit i at i + 140 - A and is shifted down
   // by 16, 4 or 1 a cycle, in at most 13 cycles
-  job_t                      res_job_q;
-  logic                      res_detected_q;
-  logic                      res_early_q;
-  logic         [       1:0] res_rnti_slot_q;
-  logic         [RNTI_W-1:0] res_rnti_q;
-  margin_t                   res_margin_q;
-  crc_residue_t              res_residue_q;
-  payload_t                  payload_q;
-  logic         [ShiftW-1:0] shift_q;
-  logic                      reading_q;
-  logic                      result_valid_q;
+  job_t                           res_job_q;
+  logic                           res_detected_q;
+  logic                           res_early_q;
+  logic         [RNTI_SLOT_W-1:0] res_rnti_slot_q;
+  logic         [     RNTI_W-1:0] res_rnti_q;
+  margin_t                        res_margin_q;
+  crc_residue_t                   res_residue_q;
+  payload_t                       payload_q;
+  logic         [     ShiftW-1:0] shift_q;
+  logic                           reading_q;
+  logic                           result_valid_q;
 
-  logic         [       1:0] rnti_slot;
+  logic         [RNTI_SLOT_W-1:0] rnti_slot;
 
   always_comb begin
     rnti_slot = '0;
     for (int q = NUM_RNTI - 1; q >= 0; q--) begin
       if (chosen_mask[q]) begin
-        rnti_slot = 2'(q);
+        rnti_slot = RNTI_SLOT_W'(q);
       end
     end
   end
@@ -435,39 +431,39 @@ module bng_crc
   typedef logic [LEAF_INFO_MAX:0][VisitW-1:0] visit_bound_t;
 
   localparam visit_bound_t VisitBound = {
-    4'd13,
-    4'd13,
-    4'd12,
-    4'd12,
-    4'd12,
-    4'd12,
-    4'd11,
-    4'd11,
-    4'd11,
-    4'd11,
-    4'd10,
-    4'd10,
-    4'd9,
-    4'd9,
-    4'd9,
-    4'd8,
-    4'd8,
-    4'd7,
-    4'd7,
-    4'd7,
-    4'd6,
-    4'd6,
-    4'd6,
-    4'd6,
-    4'd5,
-    4'd5,
-    4'd4,
-    4'd4,
-    4'd3,
-    4'd3,
-    4'd2,
-    4'd1,
-    4'd0
+    VisitW'(13),
+    VisitW'(13),
+    VisitW'(12),
+    VisitW'(12),
+    VisitW'(12),
+    VisitW'(12),
+    VisitW'(11),
+    VisitW'(11),
+    VisitW'(11),
+    VisitW'(11),
+    VisitW'(10),
+    VisitW'(10),
+    VisitW'(9),
+    VisitW'(9),
+    VisitW'(9),
+    VisitW'(8),
+    VisitW'(8),
+    VisitW'(7),
+    VisitW'(7),
+    VisitW'(7),
+    VisitW'(6),
+    VisitW'(6),
+    VisitW'(6),
+    VisitW'(6),
+    VisitW'(5),
+    VisitW'(5),
+    VisitW'(4),
+    VisitW'(4),
+    VisitW'(3),
+    VisitW'(3),
+    VisitW'(2),
+    VisitW'(1),
+    VisitW'(0)
   };
 
   logic [     VisitW-1:0] visits_q;
@@ -497,16 +493,17 @@ module bng_crc
   `BNG_ASSERT_STABLE(ResultHeld, result_valid_o, result_ready_i, result_o)
   `BNG_ASSERT_STABLE(ResidueHeld, result_valid_o, result_ready_i, residue_o)
   `BNG_ASSERT(LeafAfterStart, dec_start_i |=> !leaf_valid_i)
-  `BNG_ASSERT(StartWhenIdle, dec_start_i |-> fin_state_q == FIN_IDLE && drained)
+  `BNG_ASSERT(StartWhenIdle, dec_start_i |-> fin_state_q == CRC_FIN_IDLE && drained)
   `BNG_ASSERT(DecEndHeld, dec_end_i && final_wait_o |=> dec_end_i)
   `BNG_ASSERT(LatchWithDecEnd, latch |-> dec_end_i)
-  `BNG_ASSERT(NoLeafAfterEnd, fin_state_q != FIN_IDLE |-> !leaf_valid_i && !sel_valid_i)
+  `BNG_ASSERT(NoLeafAfterEnd, fin_state_q != CRC_FIN_IDLE |-> !leaf_valid_i && !sel_valid_i)
   `BNG_ASSERT(WalkEndsEarlyOnlyWhenFlagged, dec_end_i && early_i |-> early_q || flagged_now)
   `BNG_ASSERT(BroadcastsApplied, dec_end_i && drained && !early_q |-> !pending)
-  `BNG_ASSERT(ChosenIsOneHot, fin_state_q == FIN_MARGIN |-> $onehot0(fin_chosen_q))
+  `BNG_ASSERT(ChosenIsOneHot, fin_state_q == CRC_FIN_MARGIN |-> $onehot0(fin_chosen_q))
 
   if (Build == BUILD_UE) begin : gen_ue_checks
-    `BNG_ASSERT(UnflaggedHasRnti, fin_state_q == FIN_READY && fin_detected_q |-> chosen_mask != '0)
+    `BNG_ASSERT(UnflaggedHasRnti,
+                fin_state_q == CRC_FIN_READY && fin_detected_q |-> chosen_mask != '0)
   end
 
 endmodule

@@ -275,18 +275,29 @@ package bng_pkg;
     SC_CTRL_END       = 3'd6
   } sc_ctrl_state_e;
 
+  // CRC final choice
+  typedef enum logic [1:0] {
+    CRC_FIN_IDLE   = 2'd0,
+    CRC_FIN_RANK   = 2'd1,
+    CRC_FIN_MARGIN = 2'd2,
+    CRC_FIN_READY  = 2'd3
+  } crc_fin_state_e;
+
+  // RNTI table slot of a detection
+  localparam int unsigned RNTI_SLOT_W = $clog2(NUM_RNTI);
+
   // ==========================================================================
   // Core result, latched at the final choice
   // ==========================================================================
 
   typedef struct packed {
-    job_t                 job;
-    logic                 detected;
-    logic                 early;
-    logic [1:0]           rnti_slot;
-    logic [RNTI_W-1:0]    rnti;
-    margin_t              margin;
-    logic [A_MAX-1:0]     payload;  // bit i is a_i
+    job_t                   job;
+    logic                   detected;
+    logic                   early;
+    logic [RNTI_SLOT_W-1:0] rnti_slot;
+    logic [RNTI_W-1:0]      rnti;
+    margin_t                margin;
+    logic [A_MAX-1:0]       payload;  // bit i is a_i
   } core_result_t;
 
   // ==========================================================================
