@@ -57,6 +57,14 @@ package bng_crc_pkg;
     logic [RESIDUE_BITS-1:0] syndrome;  // syndrome bits 15 to 0
   } crc_residue_t;
 
+  // Waiting leaf of the CRC queue, with the broadcasts since the leaf before it
+  typedef struct packed {
+    logic [QUEUE_CNT_W-1:0]       count;
+    logic [L-1:0][QUEUE_BITS-1:0] u;
+    slot_map_t                    parent;
+    logic [L-1:0]                 active;
+  } crc_queue_entry_t;
+
   // verilog_format: on
 
   // ==========================================================================

@@ -36,13 +36,6 @@ module bng_crc_queue
 
   typedef logic [L-1:0][LEAF_INFO_MAX-1:0] leaf_bits_t;
 
-  typedef struct packed {
-    logic [QUEUE_CNT_W-1:0]       count;
-    logic [L-1:0][QUEUE_BITS-1:0] u;
-    slot_map_t                    parent;
-    logic [L-1:0]                 active;
-  } entry_t;
-
   function automatic slot_map_t identity();
     slot_map_t map;
     for (int s = 0; s < L; s++) begin
@@ -88,13 +81,13 @@ module bng_crc_queue
   // Waiting leaves
   // ==========================================================================
 
-  entry_t                   queue_in;
-  entry_t                   queue_out;
-  logic                     queue_push;
-  logic                     queue_pop;
-  logic                     queue_empty;
-  logic                     queue_full;
-  logic   [QUEUE_CNT_W-1:0] queue_count;
+  crc_queue_entry_t                   queue_in;
+  crc_queue_entry_t                   queue_out;
+  logic                               queue_push;
+  logic                               queue_pop;
+  logic                               queue_empty;
+  logic                               queue_full;
+  logic             [QUEUE_CNT_W-1:0] queue_count;
 
   always_comb begin
     queue_in        = '0;
@@ -108,7 +101,7 @@ module bng_crc_queue
 
   bng_fifo #(
       .Depth(QUEUE_DEPTH),
-      .Width($bits(entry_t))
+      .Width($bits(crc_queue_entry_t))
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
