@@ -252,17 +252,52 @@ package bng_pkg;
   } leaf_info_t;
 
   // ==========================================================================
+  // Core unit states and widths
+  // ==========================================================================
+
+  // Channel buffer, one state per buffer
+  typedef enum logic [2:0] {
+    CHANBUF_FREE   = 3'd0,
+    CHANBUF_LOAD   = 3'd1,
+    CHANBUF_SETUP  = 3'd2,
+    CHANBUF_READY  = 3'd3,
+    CHANBUF_DECODE = 3'd4
+  } chanbuf_state_e;
+
+  // Tree walk
+  typedef enum logic [2:0] {
+    SC_CTRL_IDLE      = 3'd0,
+    SC_CTRL_RUN       = 3'd1,
+    SC_CTRL_WAIT_LEAF = 3'd2,
+    SC_CTRL_WAIT_FLAG = 3'd3,
+    SC_CTRL_DRAIN     = 3'd4,
+    SC_CTRL_STOP      = 3'd5,
+    SC_CTRL_END       = 3'd6
+  } sc_ctrl_state_e;
+
+  // CRC final choice
+  typedef enum logic [1:0] {
+    CRC_FIN_IDLE   = 2'd0,
+    CRC_FIN_RANK   = 2'd1,
+    CRC_FIN_MARGIN = 2'd2,
+    CRC_FIN_READY  = 2'd3
+  } crc_fin_state_e;
+
+  // RNTI table slot of a detection
+  localparam int unsigned RNTI_SLOT_W = $clog2(NUM_RNTI);
+
+  // ==========================================================================
   // Core result, latched at the final choice
   // ==========================================================================
 
   typedef struct packed {
-    job_t                 job;
-    logic                 detected;
-    logic                 early;
-    logic [1:0]           rnti_slot;
-    logic [RNTI_W-1:0]    rnti;
-    margin_t              margin;
-    logic [A_MAX-1:0]     payload;  // bit i is a_i
+    job_t                   job;
+    logic                   detected;
+    logic                   early;
+    logic [RNTI_SLOT_W-1:0] rnti_slot;
+    logic [RNTI_W-1:0]      rnti;
+    margin_t                margin;
+    logic [A_MAX-1:0]       payload;  // bit i is a_i
   } core_result_t;
 
   // ==========================================================================
