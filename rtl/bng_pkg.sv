@@ -195,6 +195,63 @@ package bng_pkg;
   } core_job_t;
 
   // ==========================================================================
+  // Front-end units: scheduler, rate recovery and registers
+  // ==========================================================================
+
+  localparam int unsigned LOG_WORD_LLRS = $clog2(WORD_LLRS);
+  localparam int unsigned END_STATUS_W  = 16;  // end-record status flags
+  localparam int unsigned END_COUNT_W   = 8;   // end-record decode counts
+  localparam int unsigned CCE_LLRS_STEP = 4;
+  localparam int unsigned COUNTER_W     = 32;
+
+  // End-record queue entry. The occasion number is the slot, and the skipped
+  // job count, whose width is a parameter of the queue, is held beside it.
+  typedef struct packed {
+    logic [END_STATUS_W-1:0] status;
+    logic [END_COUNT_W-1:0]  decodes;
+    logic [END_COUNT_W-1:0]  early;
+    logic [NUM_CAND-1:0]     skipped;
+    logic [NUM_CAND-1:0]     invalid;
+  } sched_endq_entry_t;
+
+  // Rate-recovery job slot
+  typedef enum logic [1:0] {
+    RATREC_SLOT_EMPTY  = 2'd0,
+    RATREC_SLOT_CODE   = 2'd1,
+    RATREC_SLOT_PARAMS = 2'd2,
+    RATREC_SLOT_READY  = 2'd3
+  } ratrec_slot_e;
+
+  // Register selected by an APB address
+  typedef struct packed {
+    logic id;
+    logic build;
+    logic ctrl;
+    logic go;
+    logic status;
+    logic irq_status;
+    logic irq_enable;
+    logic occasion;
+    logic cce_llrs;
+    logic n_cce;
+    logic fill_len0;
+    logic fill_len1;
+    logic size;
+    logic rnti;
+    logic scan_al;
+    logic scan_size;
+    logic scan_threshold;
+    logic scan_start;
+    logic ring_base;
+    logic ring_size;
+    logic ring_wr;
+    logic ring_rd;
+    logic ring_watermark;
+    logic counter;
+    logic cand;
+  } regs_select_t;
+
+  // ==========================================================================
   // Rate recovery to core: channel buffer load
   // ==========================================================================
 
@@ -334,13 +391,13 @@ package bng_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [OCC_W-1:0]    occasion;
-    logic [15:0]         status;
-    logic [7:0]          decodes;
-    logic [7:0]          early;
-    logic [NUM_CAND-1:0] skipped;   // ue mask; scan: count, zero-extended
-    logic [NUM_CAND-1:0] invalid;   // ue mask; scan: count, zero-extended
-    scan_pos_t           scan_next; // scan: first position not searched
+    logic [OCC_W-1:0]        occasion;
+    logic [END_STATUS_W-1:0] status;
+    logic [END_COUNT_W-1:0]  decodes;
+    logic [END_COUNT_W-1:0]  early;
+    logic [NUM_CAND-1:0]     skipped;   // ue mask; scan: count, zero-extended
+    logic [NUM_CAND-1:0]     invalid;   // ue mask; scan: count, zero-extended
+    scan_pos_t               scan_next; // scan: first position not searched
   } end_info_t;
 
   // ==========================================================================
@@ -365,6 +422,7 @@ package bng_pkg;
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID             = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD          = 12'h004;
@@ -403,9 +461,22 @@ package bng_pkg;
   localparam int unsigned CTRL_DISCARD0 = 2;
   localparam int unsigned CTRL_DISCARD1 = 3;
 
+  // BUILD fields
+  localparam int unsigned BUILD_VARIANT     = 0;  // 1 in the scan build
+  localparam int unsigned BUILD_CORES_LSB   = 1;
+  localparam int unsigned BUILD_CORES_W     = 3;
+  localparam int unsigned BUILD_VERSION_LSB = 16;
+
   // GO fields
   localparam int unsigned GO_BUFFER = 0;
   localparam int unsigned GO_REUSE  = 1;
+
+  // RNTIn, CANDi and RING_BASE fields
+  localparam int unsigned RNTI_VALID     = 31;
+  localparam int unsigned CAND_CCE_LSB   = 0;
+  localparam int unsigned CAND_AL_LSB    = 8;
+  localparam int unsigned CAND_SIZES_LSB = 12;
+  localparam int unsigned RING_BASE_LSB  = $clog2(RECORD_BYTES);
 
   // STATUS fields
   localparam int unsigned STATUS_BUSY       = 0;
