@@ -66,6 +66,7 @@ module bng_sched
   localparam int unsigned CountLeaves = 2 ** $clog2(NUM_CAND);
   localparam int unsigned SlotW = $clog2(EndSlots);
   localparam int unsigned IssuedW = $clog2(SCAN_JOBS + 1);
+  localparam int unsigned SizeCountW = $clog2(NUM_SIZES + 1);
 
   // First position of the scan order: AL 16, CCE 0, size 0
   localparam scan_pos_t ScanFirst = '{al_log2: AL_LOG2_W'(NUM_AL - 1), cce: '0, size_idx: '0};
@@ -74,65 +75,65 @@ module bng_sched
   // Occasion state
   // ==========================================================================
 
-  logic        [    OCC_W-1:0] occasion_q;
+  logic        [       OCC_W-1:0] occasion_q;
 
-  logic                        pend_valid_q;
-  occ_config_t                 pend_cfg_q;
-  logic                        pend_buffer_q;
-  logic                        pend_reuse_q;
+  logic                           pend_valid_q;
+  occ_config_t                    pend_cfg_q;
+  logic                           pend_buffer_q;
+  logic                           pend_reuse_q;
 
-  logic                        run_valid_q;
-  logic        [    OCC_W-1:0] run_occ_q;
-  logic                        run_buffer_q;
-  logic                        run_reuse_q;
+  logic                           run_valid_q;
+  logic        [       OCC_W-1:0] run_occ_q;
+  logic                           run_buffer_q;
+  logic                           run_reuse_q;
 
-  logic                        drain_valid_q;
-  logic        [    OCC_W-1:0] drain_occ_q;
-  logic        [         15:0] drain_status_q;
-  logic        [ NUM_CAND-1:0] drain_skipped_q;
-  logic        [ NUM_CAND-1:0] drain_invalid_q;
-  logic        [ SkippedW-1:0] drain_skipped_jobs_q;
-  scan_pos_t                   drain_next_q;
+  logic                           drain_valid_q;
+  logic        [       OCC_W-1:0] drain_occ_q;
+  logic        [END_STATUS_W-1:0] drain_status_q;
+  logic        [    NUM_CAND-1:0] drain_skipped_q;
+  logic        [    NUM_CAND-1:0] drain_invalid_q;
+  logic        [    SkippedW-1:0] drain_skipped_jobs_q;
+  scan_pos_t                      drain_next_q;
 
-  logic        [OutstandW-1:0] outstanding_q;
-  logic        [          7:0] decodes_q;
-  logic        [          7:0] early_q;
+  logic        [   OutstandW-1:0] outstanding_q;
+  logic        [ END_COUNT_W-1:0] decodes_q;
+  logic        [ END_COUNT_W-1:0] early_q;
 
-  logic        [EndCountW-1:0] open_q;
-  logic        [EndCountW-1:0] cancelled_q;
+  logic        [   EndCountW-1:0] open_q;
+  logic        [   EndCountW-1:0] cancelled_q;
 
   // ==========================================================================
   // Events
   // ==========================================================================
 
-  logic                        start_ready;
-  logic                        start_d;
-  logic                        start_q;
-  logic                        start;
-  logic                        cancel;
-  logic                        stop;
-  logic                        abort_start_q;
-  logic                        abort_run;
-  logic                        halt;
-  logic                        run_end;
-  logic                        run_holds;
-  logic                        run_to_drain;
-  logic                        run_record;
-  logic                        drain_record;
-  logic        [    OCC_W-1:0] head_occ;
+  logic                           start_ready;
+  logic                           start_d;
+  logic                           start_q;
+  logic                           start;
+  logic                           cancel;
+  logic                           stop;
+  logic                           abort_start_q;
+  logic                           abort_run;
+  logic                           halt;
+  logic                           run_end;
+  logic                           run_holds;
+  logic                           run_to_drain;
+  logic                           run_record;
+  logic                           drain_record;
+  logic        [       OCC_W-1:0] head_occ;
 
-  logic                        enum_offer;
-  logic                        enum_remaining;
-  logic        [ NUM_CAND-1:0] enum_skipped;
-  logic        [ SkippedW-1:0] enum_skipped_jobs;
-  logic        [ NUM_CAND-1:0] enum_invalid;
-  logic                        enum_short_fill;
-  scan_pos_t                   enum_next;
-  logic                        enum_limit;
+  logic                           enum_offer;
+  logic                           enum_remaining;
+  logic        [    NUM_CAND-1:0] enum_skipped;
+  logic        [    SkippedW-1:0] enum_skipped_jobs;
+  logic        [    NUM_CAND-1:0] enum_invalid;
+  logic                           enum_short_fill;
+  scan_pos_t                      enum_next;
+  logic                           enum_limit;
 
-  logic        [ NUM_CAND-1:0] cancel_skipped;
-  logic        [ SkippedW-1:0] cancel_skipped_jobs;
-  scan_pos_t                   cancel_next;
+  logic        [    NUM_CAND-1:0] cancel_skipped;
+  logic        [    SkippedW-1:0] cancel_skipped_jobs;
+  scan_pos_t                      cancel_next;
 
   // The start is decided a cycle ahead and takes effect from start_q, to
   // keep the stream input out of the job pipeline and the end-record queue.
@@ -156,11 +157,11 @@ module bng_sched
   assign run_holds = run_valid_q && !drain_valid_q && run_occ_q == head_occ;
 
   // Reports from the cores
-  logic [  ReportW-1:0] reports;
-  logic [  ReportW-1:0] early_reports;
+  logic [ReportW-1:0] reports;
+  logic [ReportW-1:0] early_reports;
   logic [OutstandW-1:0] outstanding_next;
-  logic [          7:0] decodes_next;
-  logic [          7:0] early_next;
+  logic [END_COUNT_W-1:0] decodes_next;
+  logic [END_COUNT_W-1:0] early_next;
 
   always_comb begin
     reports       = '0;
@@ -174,8 +175,8 @@ module bng_sched
   end
 
   assign outstanding_next = outstanding_q + OutstandW'(enum_offer) - OutstandW'(reports);
-  assign decodes_next     = decodes_q + 8'(reports);
-  assign early_next       = early_q + 8'(early_reports);
+  assign decodes_next     = decodes_q + END_COUNT_W'(reports);
+  assign early_next       = early_q + END_COUNT_W'(early_reports);
 
   assign run_to_drain     = run_end && run_holds && outstanding_next != '0;
   assign run_record       = run_end && !run_to_drain;
@@ -185,13 +186,13 @@ module bng_sched
   // End records
   // ==========================================================================
 
-  logic      [NumWrite-1:0]               wr_valid;
-  end_info_t [NumWrite-1:0]               wr_info;
-  logic      [NumWrite-1:0][SkippedW-1:0] wr_skipped_jobs;
-  logic      [        15:0]               run_status;
-  logic                                   emit;
-  logic                                   emit_cancelled;
-  logic      [SkippedW-1:0]               emit_skipped_jobs;
+  logic      [    NumWrite-1:0]               wr_valid;
+  end_info_t [    NumWrite-1:0]               wr_info;
+  logic      [    NumWrite-1:0][SkippedW-1:0] wr_skipped_jobs;
+  logic      [END_STATUS_W-1:0]               run_status;
+  logic                                       emit;
+  logic                                       emit_cancelled;
+  logic      [    SkippedW-1:0]               emit_skipped_jobs;
 
   function automatic logic [SkippedW-1:0] count_sizes(cand_desc_t [NUM_CAND-1:0] cands);
     logic [CountLeaves-1:0][SkippedW-1:0] sum;
@@ -400,17 +401,17 @@ module bng_sched
 
     // Positions from the first one to the end of the order
     always_comb begin
-      logic [         2:0] sizes;
-      logic [         2:0] below;
-      logic [SkippedW-1:0] starts;
-      logic [SkippedW-1:0] total;
+      logic [SizeCountW-1:0] sizes;
+      logic [SizeCountW-1:0] below;
+      logic [  SkippedW-1:0] starts;
+      logic [  SkippedW-1:0] total;
 
       sizes = '0;
       below = '0;
       for (int unsigned s = 0; s < NUM_SIZES; s++) begin
-        sizes += 3'(pend_cfg_q.scan_size_mask[s]);
+        sizes += SizeCountW'(pend_cfg_q.scan_size_mask[s]);
         if (SIZE_IDX_W'(s) < pend_first_q.size_idx) begin
-          below += 3'(pend_cfg_q.scan_size_mask[s]);
+          below += SizeCountW'(pend_cfg_q.scan_size_mask[s]);
         end
       end
 
@@ -627,6 +628,10 @@ module bng_sched
   logic [ NUM_BUFS-1:0] go_release;
   logic [ NUM_BUFS-1:0] held_next;
   logic [ NUM_BUFS-1:0] held_q;
+  logic [ NUM_BUFS-1:0] owned_q;
+  logic                 go_full_q;
+  logic                 busy_q;
+  logic [ SkippedW-1:0] skipped_inc_q;
 
   assign run_valid_next   = start || (run_valid_q && !run_end);
   assign run_buffer_next  = start ? pend_buffer_q : run_buffer_q;
@@ -666,29 +671,33 @@ module bng_sched
   always_comb begin
     for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
       valid_clear_o[buffer] = (start_d && pend_buffer_q == buffer[0]) ||
-                              (discard_i[buffer] && !owned_o[buffer] && !filling_i[buffer]);
+                              (discard_i[buffer] && !owned_q[buffer] && !filling_i[buffer]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q        <= '0;
-      owned_o       <= '0;
-      go_full_o     <= 1'b0;
-      busy_o        <= 1'b0;
-      skipped_inc_o <= '0;
+      owned_q       <= '0;
+      go_full_q     <= 1'b0;
+      busy_q        <= 1'b0;
+      skipped_inc_q <= '0;
     end else begin
       held_q <= held_next;
-      owned_o <= owned_next;
-      go_full_o     <= (pend_valid_next && cancelled_next >= EndCountW'(END_QUEUE_DEPTH)) ||
+      owned_q <= owned_next;
+      go_full_q     <= (pend_valid_next && cancelled_next >= EndCountW'(END_QUEUE_DEPTH)) ||
                        open_next >= EndCountW'(EndSlots - 1);
-      busy_o <= open_next > EndCountW'(pend_valid_next);
-      skipped_inc_o <= emit_skipped_jobs;
+      busy_q <= open_next > EndCountW'(pend_valid_next);
+      skipped_inc_q <= emit_skipped_jobs;
     end
   end
 
-  assign occasion_o = occasion_q;
-  assign pending_o  = pend_valid_q;
+  assign occasion_o    = occasion_q;
+  assign pending_o     = pend_valid_q;
+  assign owned_o       = owned_q;
+  assign go_full_o     = go_full_q;
+  assign busy_o        = busy_q;
+  assign skipped_inc_o = skipped_inc_q;
 
   // ==========================================================================
   // Assertions

@@ -36,20 +36,12 @@ module bng_sched_endq
   // Storage
   // ==========================================================================
 
-  typedef struct packed {
-    logic [15:0]          status;
-    logic [7:0]           decodes;
-    logic [7:0]           early;
-    logic [NUM_CAND-1:0]  skipped;
-    logic [NUM_CAND-1:0]  invalid;
-    logic [JobCountW-1:0] skipped_jobs;
-  } entry_t;
-
-  logic   [     Depth-1:0] full_q;
-  entry_t [     Depth-1:0] entry_q;
-  logic   [     OCC_W-1:0] head_q;
-  logic   [IndexWidth-1:0] head_index;
-  logic                    emit;
+  logic              [     Depth-1:0]                full_q;
+  sched_endq_entry_t [     Depth-1:0]                entry_q;
+  logic              [     Depth-1:0][JobCountW-1:0] skipped_jobs_q;
+  logic              [     OCC_W-1:0]                head_q;
+  logic              [IndexWidth-1:0]                head_index;
+  logic                                              emit;
 
   assign head_index = head_q[IndexWidth-1:0];
   assign emit       = end_valid_o && end_ready_i;
@@ -84,9 +76,9 @@ module bng_sched_endq
               decodes: wr_info_i[port].decodes,
               early: wr_info_i[port].early,
               skipped: wr_info_i[port].skipped,
-              invalid: wr_info_i[port].invalid,
-              skipped_jobs: wr_skipped_jobs_i[port]
+              invalid: wr_info_i[port].invalid
           };
+          skipped_jobs_q[slot] <= wr_skipped_jobs_i[port];
         end
       end
     end
@@ -112,7 +104,7 @@ module bng_sched_endq
   assign head_occasion_o     = head_q;
   assign emit_o              = emit;
   assign emit_cancelled_o    = emit && entry_q[head_index].status[END_CANCELLED];
-  assign emit_skipped_jobs_o = emit ? entry_q[head_index].skipped_jobs : '0;
+  assign emit_skipped_jobs_o = emit ? skipped_jobs_q[head_index] : '0;
 
   // ==========================================================================
   // Assertions

@@ -194,6 +194,9 @@ module bng_sched_enum
   logic      [            E_W-1:0]              v_e_q;
   logic      [STORE_LLR_IDX_W-1:0]              v_llr_start_q;
 
+  logic                                         job_valid_q;
+  job_t                                         job_q;
+
   logic      [      NUM_CORES-1:0][CreditW-1:0] credit_q;
   logic                                         last_core_q;
 
@@ -311,7 +314,7 @@ module bng_sched_enum
 
   assign v_end_llr = EndLlrW'(v_llr_start_q) + EndLlrW'(v_e_q);
   assign v_short   = v_end_llr > EndLlrW'(fill_len_q);
-  assign out_free  = !job_valid_o || job_ready_i;
+  assign out_free  = !job_valid_q || job_ready_i;
   assign v_leave   = v_valid_q && !flush_i && (v_short || out_free);
   assign v_drop    = v_leave && v_short;
   assign offer_o   = v_leave && !v_short;
@@ -325,7 +328,7 @@ module bng_sched_enum
     if (!rst_ni) begin
       m_valid_q    <= 1'b0;
       v_valid_q    <= 1'b0;
-      job_valid_o  <= 1'b0;
+      job_valid_q  <= 1'b0;
       pend_q       <= '0;
       invalid_q    <= '0;
       short_fill_q <= 1'b0;
@@ -345,9 +348,9 @@ module bng_sched_enum
       end
 
       if (offer_o) begin
-        job_valid_o <= 1'b1;
+        job_valid_q <= 1'b1;
       end else if (job_ready_i) begin
-        job_valid_o <= 1'b0;
+        job_valid_q <= 1'b0;
       end
 
       if (start_i) begin
@@ -400,21 +403,24 @@ module bng_sched_enum
     end
 
     if (offer_o) begin
-      job_o.occasion  <= run_occasion_i;
-      job_o.cand      <= CAND_W'(encode(v_lowest));
-      job_o.merged    <= v_cover_q;
-      job_o.al_log2   <= v_al_log2_q;
-      job_o.first_cce <= v_first_cce_q;
-      job_o.size_idx  <= v_size_q;
-      job_o.a         <= v_a_q;
-      job_o.e         <= v_e_q;
-      job_o.llr_start <= v_llr_start_q;
-      job_o.buffer    <= run_buffer_i;
-      job_o.core      <= v_core_q;
-      job_o.rntis     <= run_rntis_q;
-      job_o.threshold <= run_threshold_q;
+      job_q.occasion  <= run_occasion_i;
+      job_q.cand      <= CAND_W'(encode(v_lowest));
+      job_q.merged    <= v_cover_q;
+      job_q.al_log2   <= v_al_log2_q;
+      job_q.first_cce <= v_first_cce_q;
+      job_q.size_idx  <= v_size_q;
+      job_q.a         <= v_a_q;
+      job_q.e         <= v_e_q;
+      job_q.llr_start <= v_llr_start_q;
+      job_q.buffer    <= run_buffer_i;
+      job_q.core      <= v_core_q;
+      job_q.rntis     <= run_rntis_q;
+      job_q.threshold <= run_threshold_q;
     end
   end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
 
   // ==========================================================================
   // Credits

@@ -186,6 +186,9 @@ module bng_sched_scan
   logic                                         v_invalid_q;
   logic                                         v_short_q;
 
+  logic                                         job_valid_q;
+  job_t                                         job_q;
+
   logic      [        IssuedW-1:0]              issued_q;
   logic      [      JobCountW-1:0]              left_q;
   logic      [      JobCountW-1:0]              invalid_q;
@@ -214,7 +217,7 @@ module bng_sched_scan
 
   assign run = issue_i && !flush_i && !start_i && !limit_q;
   assign at_limit = v_valid_q && issued_q == IssuedW'(SCAN_JOBS);
-  assign out_free = !job_valid_o || job_ready_i;
+  assign out_free = !job_valid_q || job_ready_i;
   assign v_drop = run && v_valid_q && !at_limit && v_invalid_q;
   assign offer_o = run && v_valid_q && !at_limit && !v_invalid_q && out_free && (|can_take);
   assign v_leave = v_drop || offer_o;
@@ -228,7 +231,7 @@ module bng_sched_scan
     if (!rst_ni) begin
       cur_valid_q  <= 1'b0;
       v_valid_q    <= 1'b0;
-      job_valid_o  <= 1'b0;
+      job_valid_q  <= 1'b0;
       issued_q     <= '0;
       left_q       <= '0;
       invalid_q    <= '0;
@@ -272,9 +275,9 @@ module bng_sched_scan
       end
 
       if (offer_o) begin
-        job_valid_o <= 1'b1;
+        job_valid_q <= 1'b1;
       end else if (job_ready_i) begin
-        job_valid_o <= 1'b0;
+        job_valid_q <= 1'b0;
       end
     end
   end
@@ -299,21 +302,24 @@ module bng_sched_scan
     end
 
     if (offer_o) begin
-      job_o.occasion  <= run_occasion_i;
-      job_o.cand      <= issued_q;
-      job_o.merged    <= '0;
-      job_o.al_log2   <= v_pos_q.al_log2;
-      job_o.first_cce <= v_pos_q.cce;
-      job_o.size_idx  <= v_pos_q.size_idx;
-      job_o.a         <= v_a_q;
-      job_o.e         <= v_e_q;
-      job_o.llr_start <= v_llr_q;
-      job_o.buffer    <= run_buffer_i;
-      job_o.core      <= pick_core;
-      job_o.rntis     <= '0;
-      job_o.threshold <= threshold_q;
+      job_q.occasion  <= run_occasion_i;
+      job_q.cand      <= issued_q;
+      job_q.merged    <= '0;
+      job_q.al_log2   <= v_pos_q.al_log2;
+      job_q.first_cce <= v_pos_q.cce;
+      job_q.size_idx  <= v_pos_q.size_idx;
+      job_q.a         <= v_a_q;
+      job_q.e         <= v_e_q;
+      job_q.llr_start <= v_llr_q;
+      job_q.buffer    <= run_buffer_i;
+      job_q.core      <= pick_core;
+      job_q.rntis     <= '0;
+      job_q.threshold <= threshold_q;
     end
   end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
 
   // ==========================================================================
   // Credits

@@ -60,7 +60,8 @@ bind bng_sched_endq bng_fv_sched_endq #(
     .emit_cancelled_o   (emit_cancelled_o),
     .emit_skipped_jobs_o(emit_skipped_jobs_o),
     .full_q             (full_q),
-    .entry_q            (entry_q)
+    .entry_q            (entry_q),
+    .skipped_jobs_q     (skipped_jobs_q)
 );
 
 bind bng_sched bng_fv_sched_own u_fv_sched_own (

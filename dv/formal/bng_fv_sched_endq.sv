@@ -15,7 +15,7 @@ module bng_fv_sched_endq
     parameter  int unsigned NumWrite   = 3,
     parameter  int unsigned JobCountW  = 8,
     localparam int unsigned IndexWidth = $clog2(Depth),
-    localparam int unsigned EntryW     = 16 + 8 + 8 + 2 * NUM_CAND + JobCountW
+    localparam int unsigned EntryW     = $bits(sched_endq_entry_t) + JobCountW
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -34,8 +34,9 @@ module bng_fv_sched_endq
     input logic      [JobCountW-1:0]                emit_skipped_jobs_o,
 
     // Storage, for the proof helpers only
-    input logic [Depth-1:0]             full_q,
-    input logic [Depth-1:0][EntryW-1:0] entry_q
+    input logic              [Depth-1:0]                full_q,
+    input sched_endq_entry_t [Depth-1:0]                entry_q,
+    input logic              [Depth-1:0][JobCountW-1:0] skipped_jobs_q
 );
 
   `BNG_FV_START_IN_RESET
@@ -178,8 +179,9 @@ module bng_fv_sched_endq
 
   // The helpers tie the reference to the storage, so that induction closes.
   // They are checked like every other property.
-  logic [Depth-1:0] full_matches;
-  logic [OCC_W-1:0] followed_offset;
+  logic [ Depth-1:0] full_matches;
+  logic [ OCC_W-1:0] followed_offset;
+  logic [EntryW-1:0] stored_entry;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -188,6 +190,7 @@ module bng_fv_sched_endq
   end
 
   assign followed_offset = followed - next_q;
+  assign stored_entry    = {entry_q[IndexWidth'(followed)], skipped_jobs_q[IndexWidth'(followed)]};
 
 `ifdef BNG_FORMAL
   HelperFull :
@@ -196,7 +199,7 @@ module bng_fv_sched_endq
   assert property (@(posedge clk_i) !rst_ni || (followed_offset < OCC_W'(Depth) ?
                    waiting_all_q[IndexWidth'(followed_offset)] == waiting_q : !waiting_q));
   HelperEntry :
-  assert property (@(posedge clk_i) !rst_ni || !waiting_q || entry_q[IndexWidth'(followed)] == record_q);
+  assert property (@(posedge clk_i) !rst_ni || !waiting_q || stored_entry == record_q);
 `else
   HelperFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &full_matches)
@@ -211,8 +214,7 @@ module bng_fv_sched_endq
                    (followed_offset >= OCC_W'(Depth)) |-> !waiting_q)
   else $error("%m: HelperFollowedInWindow failed");
   HelperEntry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   waiting_q |-> entry_q[IndexWidth'(followed)] == record_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q |-> stored_entry == record_q)
   else $error("%m: HelperEntry failed");
 `endif
 
