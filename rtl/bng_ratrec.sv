@@ -33,23 +33,23 @@ module bng_ratrec
     output logic       [      N_MAX-1:0] frozen_o
 );
 
-  localparam int unsigned ReadsW = E_W - 3;
+  localparam int unsigned ReadsW = E_W - LOG_WORD_LLRS;
 
   // ==========================================================================
   // Job intake and code parameters
   // ==========================================================================
 
-  logic                         setup_held;
-  logic                         setup_held_buffer;
-  logic                         setup_valid;
-  logic                         setup_take;
-  core_job_t                    setup_job;
-  logic      [STORE_ADDR_W-1:0] setup_base_addr;
-  logic      [             2:0] setup_base_shift;
-  logic      [      ReadsW-1:0] setup_reads;
-  logic      [ CBUF_ADDR_W-1:0] setup_first_word;
-  logic      [       POS_W-1:0] setup_punct_len;
-  logic      [       POS_W-1:0] setup_prefix_len;
+  logic                          setup_held;
+  logic                          setup_held_buffer;
+  logic                          setup_valid;
+  logic                          setup_take;
+  core_job_t                     setup_job;
+  logic      [ STORE_ADDR_W-1:0] setup_base_addr;
+  logic      [LOG_WORD_LLRS-1:0] setup_base_shift;
+  logic      [       ReadsW-1:0] setup_reads;
+  logic      [  CBUF_ADDR_W-1:0] setup_first_word;
+  logic      [        POS_W-1:0] setup_punct_len;
+  logic      [        POS_W-1:0] setup_prefix_len;
 
   bng_ratrec_code u_code (
       .clk_i        (clk_i),
@@ -117,21 +117,21 @@ module bng_ratrec
   // Store reads
   // ==========================================================================
 
-  logic                    rd_active_q;
-  logic                    rd_first_q;
-  logic                    rd_buffer_q;
-  logic [STORE_ADDR_W-1:0] rd_addr_q;
-  logic [      ReadsW-1:0] rd_left_q;
-  logic [             2:0] rd_shift_q;
-  logic [         E_W-1:0] rd_span_q;
-  logic [ CBUF_ADDR_W-1:0] rd_word_q;
-  logic [ CBUF_ADDR_W-1:0] rd_wrap_q;
-  logic                    rd_repeat_q;
-  logic                    rd_first_pass_q;
-  logic [   CBUF_ADDR_W:0] rd_pass_words_q;
-  logic                    rd_last;
-  logic                    rd_final;
-  logic [   WORD_LLRS-1:0] rd_mask;
+  logic                     rd_active_q;
+  logic                     rd_first_q;
+  logic                     rd_buffer_q;
+  logic [ STORE_ADDR_W-1:0] rd_addr_q;
+  logic [       ReadsW-1:0] rd_left_q;
+  logic [LOG_WORD_LLRS-1:0] rd_shift_q;
+  logic [          E_W-1:0] rd_span_q;
+  logic [  CBUF_ADDR_W-1:0] rd_word_q;
+  logic [  CBUF_ADDR_W-1:0] rd_wrap_q;
+  logic                     rd_repeat_q;
+  logic                     rd_first_pass_q;
+  logic [    CBUF_ADDR_W:0] rd_pass_words_q;
+  logic                     rd_last;
+  logic                     rd_final;
+  logic [    WORD_LLRS-1:0] rd_mask;
 
   assign rd_last    = rd_active_q && (rd_left_q == ReadsW'(1));
   assign read_start = setup_valid && !comb_busy_q;
@@ -201,15 +201,15 @@ module bng_ratrec
 
   // Read r completes output word r - 1 from the previous word and its own.
   // Read 0 only primes the previous word.
-  logic                          data_valid_q;
-  logic                          data_out_q;
-  logic                          data_buffer_q;
-  logic        [            2:0] data_shift_q;
-  logic        [CBUF_ADDR_W-1:0] data_word_q;
-  logic        [  WORD_LLRS-1:0] data_mask_q;
-  logic                          data_add_q;
-  logic                          data_final_q;
-  store_word_t                   prev_q;
+  logic                            data_valid_q;
+  logic                            data_out_q;
+  logic                            data_buffer_q;
+  logic        [LOG_WORD_LLRS-1:0] data_shift_q;
+  logic        [  CBUF_ADDR_W-1:0] data_word_q;
+  logic        [    WORD_LLRS-1:0] data_mask_q;
+  logic                            data_add_q;
+  logic                            data_final_q;
+  store_word_t                     prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

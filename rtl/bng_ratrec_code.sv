@@ -7,7 +7,7 @@
 module bng_ratrec_code
   import bng_pkg::*;
 #(
-    localparam int unsigned ReadsW = E_W - 3
+    localparam int unsigned ReadsW = E_W - LOG_WORD_LLRS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,31 +22,24 @@ module bng_ratrec_code
     output logic held_buffer_o,
 
     // Read stage
-    output logic                         setup_valid_o,
-    input  logic                         setup_take_i,
-    output core_job_t                    setup_job_o,
-    output logic      [STORE_ADDR_W-1:0] base_addr_o,
-    output logic      [             2:0] base_shift_o,
-    output logic      [      ReadsW-1:0] reads_o,
-    output logic      [ CBUF_ADDR_W-1:0] first_word_o,
-    output logic      [       POS_W-1:0] punct_len_o,
-    output logic      [       POS_W-1:0] prefix_len_o
+    output logic                          setup_valid_o,
+    input  logic                          setup_take_i,
+    output core_job_t                     setup_job_o,
+    output logic      [ STORE_ADDR_W-1:0] base_addr_o,
+    output logic      [LOG_WORD_LLRS-1:0] base_shift_o,
+    output logic      [       ReadsW-1:0] reads_o,
+    output logic      [  CBUF_ADDR_W-1:0] first_word_o,
+    output logic      [        POS_W-1:0] punct_len_o,
+    output logic      [        POS_W-1:0] prefix_len_o
 );
 
   // ==========================================================================
   // Slot
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    SLOT_EMPTY  = 2'd0,
-    SLOT_CODE   = 2'd1,
-    SLOT_PARAMS = 2'd2,
-    SLOT_READY  = 2'd3
-  } slot_e;
-
-  slot_e slot_q;
-  job_t  job_q;
-  logic  out_of_reset_q;
+  ratrec_slot_e slot_q;
+  job_t         job_q;
+  logic         out_of_reset_q;
 
   // No job is taken in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -58,22 +51,22 @@ module bng_ratrec_code
   end
 
   assign job_ready_o = out_of_reset_q &&
-                       ((slot_q == SLOT_EMPTY) || (slot_q == SLOT_READY && setup_take_i));
-  assign setup_valid_o = (slot_q == SLOT_READY);
-  assign held_o = (slot_q != SLOT_EMPTY);
+                       ((slot_q == RATREC_SLOT_EMPTY) || (slot_q == RATREC_SLOT_READY && setup_take_i));
+  assign setup_valid_o = (slot_q == RATREC_SLOT_READY);
+  assign held_o = (slot_q != RATREC_SLOT_EMPTY);
   assign held_buffer_o = job_q.buffer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q <= SLOT_EMPTY;
+      slot_q <= RATREC_SLOT_EMPTY;
     end else if (job_valid_i && job_ready_o) begin
-      slot_q <= SLOT_CODE;
+      slot_q <= RATREC_SLOT_CODE;
     end else begin
       case (slot_q)
-        SLOT_CODE:   slot_q <= SLOT_PARAMS;
-        SLOT_PARAMS: slot_q <= SLOT_READY;
-        SLOT_READY:  slot_q <= setup_take_i ? SLOT_EMPTY : SLOT_READY;
-        default:     slot_q <= SLOT_EMPTY;
+        RATREC_SLOT_CODE:   slot_q <= RATREC_SLOT_PARAMS;
+        RATREC_SLOT_PARAMS: slot_q <= RATREC_SLOT_READY;
+        RATREC_SLOT_READY:  slot_q <= setup_take_i ? RATREC_SLOT_EMPTY : RATREC_SLOT_READY;
+        default:            slot_q <= RATREC_SLOT_EMPTY;
       endcase
     end
   end
@@ -89,6 +82,7 @@ module bng_ratrec_code
   // ==========================================================================
 
   localparam int unsigned WideW = E_W + 4;
+  localparam int unsigned StartLlrW = STORE_ADDR_W + LOG_WORD_LLRS;
 
   function automatic logic [LOG_N_W-1:0] bit_length(input logic [E_W-1:0] value);
     bit_length = '0;
@@ -137,7 +131,7 @@ module bng_ratrec_code
   logic [LOG_N_W-1:0] n_log2_q;
 
   always_ff @(posedge clk_i) begin
-    if (slot_q == SLOT_CODE) begin
+    if (slot_q == RATREC_SLOT_CODE) begin
       k_q      <= k;
       n_log2_q <= n_low;
     end
@@ -147,15 +141,15 @@ module bng_ratrec_code
   // Mode and read geometry
   // ==========================================================================
 
-  logic     [       WideW-1:0] size;
-  logic     [       WideW-1:0] k_q_times16;
-  logic     [       WideW-1:0] e_times7;
-  rm_mode_e                    mode;
-  logic     [       WideW-1:0] missing;
-  logic     [       POS_W-1:0] prefix_len;
-  logic     [             2:0] lead;
-  logic     [STORE_ADDR_W+2:0] start_llr;
-  logic     [       WideW-1:0] e_words;
+  logic     [        WideW-1:0] size;
+  logic     [        WideW-1:0] k_q_times16;
+  logic     [        WideW-1:0] e_times7;
+  rm_mode_e                     mode;
+  logic     [        WideW-1:0] missing;
+  logic     [        POS_W-1:0] prefix_len;
+  logic     [LOG_WORD_LLRS-1:0] lead;
+  logic     [    StartLlrW-1:0] start_llr;
+  logic     [        WideW-1:0] e_words;
 
   assign size        = WideW'(1) << n_log2_q;
   assign k_q_times16 = WideW'(k_q) << 4;
@@ -185,33 +179,49 @@ module bng_ratrec_code
 
   // Under puncturing the reads start (N - E) mod 8 LLRs early, so that every
   // word read lines up with a word of the circular buffer
-  assign lead      = (mode == MODE_PUNCTURE) ? missing[2:0] : 3'd0;
-  assign start_llr = job_q.llr_start[STORE_ADDR_W+2:0] - (STORE_ADDR_W + 3)'(lead);
-  assign e_words   = (WideW'(job_q.e) + WideW'(7)) >> 3;
+  assign lead      = (mode == MODE_PUNCTURE) ? missing[LOG_WORD_LLRS-1:0] : '0;
+  assign start_llr = job_q.llr_start[StartLlrW-1:0] - StartLlrW'(lead);
+  assign e_words   = (WideW'(job_q.e) + WideW'(WORD_LLRS - 1)) >> LOG_WORD_LLRS;
+
+  core_job_t                     setup_job_q;
+  logic      [ STORE_ADDR_W-1:0] base_addr_q;
+  logic      [LOG_WORD_LLRS-1:0] base_shift_q;
+  logic      [       ReadsW-1:0] reads_q;
+  logic      [  CBUF_ADDR_W-1:0] first_word_q;
+  logic      [        POS_W-1:0] punct_len_q;
+  logic      [        POS_W-1:0] prefix_len_q;
 
   always_ff @(posedge clk_i) begin
-    if (slot_q == SLOT_PARAMS) begin
-      setup_job_o.job         <= job_q;
-      setup_job_o.code.n_log2 <= n_log2_q;
-      setup_job_o.code.k      <= k_q;
-      setup_job_o.code.mode   <= mode;
+    if (slot_q == RATREC_SLOT_PARAMS) begin
+      setup_job_q.job         <= job_q;
+      setup_job_q.code.n_log2 <= n_log2_q;
+      setup_job_q.code.k      <= k_q;
+      setup_job_q.code.mode   <= mode;
 
-      base_addr_o             <= start_llr[STORE_ADDR_W+2:3];
-      base_shift_o            <= start_llr[2:0];
+      base_addr_q             <= start_llr[StartLlrW-1:LOG_WORD_LLRS];
+      base_shift_q            <= start_llr[LOG_WORD_LLRS-1:0];
 
       if (mode == MODE_PUNCTURE) begin
-        first_word_o <= missing[CBUF_ADDR_W+2:3];
-        reads_o      <= ReadsW'((size >> 3) - (missing >> 3) + WideW'(1));
-        punct_len_o  <= missing[POS_W-1:0];
-        prefix_len_o <= prefix_len;
+        first_word_q <= missing[CBUF_ADDR_W+LOG_WORD_LLRS-1:LOG_WORD_LLRS];
+        reads_q      <= ReadsW'((size >> LOG_WORD_LLRS) - (missing >> LOG_WORD_LLRS) + WideW'(1));
+        punct_len_q  <= missing[POS_W-1:0];
+        prefix_len_q <= prefix_len;
       end else begin
-        first_word_o <= '0;
-        reads_o      <= ReadsW'(e_words + WideW'(1));
-        punct_len_o  <= '0;
-        prefix_len_o <= '0;
+        first_word_q <= '0;
+        reads_q      <= ReadsW'(e_words + WideW'(1));
+        punct_len_q  <= '0;
+        prefix_len_q <= '0;
       end
     end
   end
+
+  assign setup_job_o  = setup_job_q;
+  assign base_addr_o  = base_addr_q;
+  assign base_shift_o = base_shift_q;
+  assign reads_o      = reads_q;
+  assign first_word_o = first_word_q;
+  assign punct_len_o  = punct_len_q;
+  assign prefix_len_o = prefix_len_q;
 
   // ==========================================================================
   // Assertions
@@ -225,7 +235,7 @@ module bng_ratrec_code
       JobSizes,
       job_valid_i |-> (job_i.a >= A_W'(A_MIN) && job_i.a <= A_W'(A_MAX) && job_i.e <= E_W'(E_MAX) && job_i.e >= E_W'(job_i.a) + E_W'(CRC_LEN)))
   // N = 32 needs K below 21, so with A_MIN = 12 no job reaches it
-  `BNG_ASSERT(CodeAtLeast64, (slot_q == SLOT_PARAMS) |-> (n_log2_q >= LOG_N_W'(6)))
+  `BNG_ASSERT(CodeAtLeast64, (slot_q == RATREC_SLOT_PARAMS) |-> (n_log2_q >= LOG_N_W'(6)))
   `BNG_ASSERT(ReadsFit, setup_valid_o |-> (reads_o <= ReadsW'(E_MAX / WORD_LLRS + 1)))
 
 endmodule
