@@ -19,7 +19,7 @@ module bng_regs
     input  logic                  pwrite_i,
     input  logic [APB_ADDR_W-1:0] paddr_i,
     input  logic [APB_DATA_W-1:0] pwdata_i,
-    input  logic [           3:0] pstrb_i,
+    input  logic [APB_STRB_W-1:0] pstrb_i,
     input  logic [           2:0] pprot_i,
     output logic [APB_DATA_W-1:0] prdata_o,
     output logic                  pready_o,
@@ -50,26 +50,29 @@ module bng_regs
     input logic       [SkippedW-1:0] skipped_inc_i,
 
     // DMA
-    output logic [AXI_ADDR_W-1:6] ring_base_o,
-    output logic [RING_IDX_W-1:0] ring_size_o,
-    output logic [  RING_IDX_W:0] ring_rd_o,
-    output logic [RING_IDX_W-1:0] ring_watermark_o,
-    output logic                  ring_reset_o,
-    output logic                  halt_o,
-    input  logic [  RING_IDX_W:0] ring_wr_i,
-    input  logic                  ring_full_i,
-    input  logic                  watermark_i,
-    input  logic                  axi_idle_i,
-    input  logic                  dma_idle_i,
-    input  logic                  occ_done_i,
-    input  logic                  axi_error_i,
+    output logic [AXI_ADDR_W-1:RING_BASE_LSB] ring_base_o,
+    output logic [            RING_IDX_W-1:0] ring_size_o,
+    output logic [              RING_IDX_W:0] ring_rd_o,
+    output logic [            RING_IDX_W-1:0] ring_watermark_o,
+    output logic                              ring_reset_o,
+    output logic                              halt_o,
+    input  logic [              RING_IDX_W:0] ring_wr_i,
+    input  logic                              ring_full_i,
+    input  logic                              watermark_i,
+    input  logic                              axi_idle_i,
+    input  logic                              dma_idle_i,
+    input  logic                              occ_done_i,
+    input  logic                              axi_error_i,
 
     output logic irq_o
 );
 
-  localparam int unsigned WordAddrWidth = APB_ADDR_W - 2;
+  localparam int unsigned ByteIdxWidth = $clog2(APB_STRB_W);
+  localparam int unsigned WordAddrWidth = APB_ADDR_W - ByteIdxWidth;
   localparam int unsigned CandIdxWidth = $clog2(NUM_CAND);
   localparam int unsigned NumCounters = 6;
+  localparam int unsigned CounterIdxWidth = $clog2(NumCounters);
+  localparam int unsigned CceLlrsStepWidth = $clog2(CCE_LLRS_STEP);
   localparam int unsigned CountAmountWidth = SkippedW;
   localparam int unsigned RingPosWidth = RING_IDX_W + 1;
   localparam logic [AL_LOG2_W-1:0] AlLog2Max = AL_LOG2_W'(NUM_AL - 1);
@@ -93,57 +96,29 @@ module bng_regs
   localparam logic [NUM_SIZES-1:0] ScanSizeMaskReset = NUM_SIZES'(1);
   localparam scan_pos_t ScanStartReset = '{al_log2: AlLog2Max, cce: '0, size_idx: '0};
 
-  typedef struct packed {
-    logic id;
-    logic build;
-    logic ctrl;
-    logic go;
-    logic status;
-    logic irq_status;
-    logic irq_enable;
-    logic occasion;
-    logic cce_llrs;
-    logic n_cce;
-    logic fill_len0;
-    logic fill_len1;
-    logic size;
-    logic rnti;
-    logic scan_al;
-    logic scan_size;
-    logic scan_threshold;
-    logic scan_start;
-    logic ring_base;
-    logic ring_size;
-    logic ring_wr;
-    logic ring_rd;
-    logic ring_watermark;
-    logic counter;
-    logic cand;
-  } select_t;
-
   // ==========================================================================
   // Registers
   // ==========================================================================
 
-  logic                                     halt_q;
-  logic        [        IRQ_W-1:0]          irq_latched_q;
-  logic        [        IRQ_W-1:0]          irq_enable_q;
-  logic                                     irq_q;
-  logic        [   CCE_LLRS_W-1:0]          cce_llrs_q;
-  logic        [        CCE_W-1:0]          n_cce_q;
-  logic        [    NUM_SIZES-1:0][A_W-1:0] size_q;
-  logic        [   AXI_ADDR_W-1:6]          ring_base_q;
-  logic        [   RING_IDX_W-1:0]          ring_size_q;
-  logic        [     RING_IDX_W:0]          ring_rd_q;
-  logic        [   RING_IDX_W-1:0]          ring_watermark_q;
-  logic        [  NumCounters-1:0][   31:0] counter;
+  logic                                                     halt_q;
+  logic         [                 IRQ_W-1:0]                irq_latched_q;
+  logic         [                 IRQ_W-1:0]                irq_enable_q;
+  logic                                                     irq_q;
+  logic         [            CCE_LLRS_W-1:0]                cce_llrs_q;
+  logic         [                 CCE_W-1:0]                n_cce_q;
+  logic         [             NUM_SIZES-1:0][      A_W-1:0] size_q;
+  logic         [AXI_ADDR_W-1:RING_BASE_LSB]                ring_base_q;
+  logic         [            RING_IDX_W-1:0]                ring_size_q;
+  logic         [              RING_IDX_W:0]                ring_rd_q;
+  logic         [            RING_IDX_W-1:0]                ring_watermark_q;
+  logic         [           NumCounters-1:0][COUNTER_W-1:0] counter;
 
-  rnti_table_t                              rntis;
-  cand_desc_t  [     NUM_CAND-1:0]          cands;
-  logic        [       NUM_AL-1:0]          scan_al_mask;
-  logic        [    NUM_SIZES-1:0]          scan_size_mask;
-  logic        [     MARGIN_W-2:0]          scan_threshold;
-  scan_pos_t                                scan_start;
+  rnti_table_t                                              rntis;
+  cand_desc_t   [              NUM_CAND-1:0]                cands;
+  logic         [                NUM_AL-1:0]                scan_al_mask;
+  logic         [             NUM_SIZES-1:0]                scan_size_mask;
+  logic         [              MARGIN_W-2:0]                scan_threshold;
+  scan_pos_t                                                scan_start;
 
   // ==========================================================================
   // Address decode, setup phase
@@ -152,24 +127,24 @@ module bng_regs
   // The address, the value checks and the read data are decoded in the
   // setup phase and registered, so the access phase sees short paths and
   // completes without wait states.
-  logic                                     ready_q;
-  logic                                     access;
-  logic                                     write;
-  logic        [WordAddrWidth-1:0]          word_addr;
-  logic        [ CandIdxWidth-1:0]          cand_idx;
-  logic        [   SIZE_IDX_W-1:0]          table_idx;
-  logic        [              2:0]          counter_idx;
+  logic                                                     ready_q;
+  logic                                                     access;
+  logic                                                     write;
+  logic         [         WordAddrWidth-1:0]                word_addr;
+  logic         [          CandIdxWidth-1:0]                cand_idx;
+  logic         [            SIZE_IDX_W-1:0]                table_idx;
+  logic         [       CounterIdxWidth-1:0]                counter_idx;
 
-  select_t                                  sel;
-  select_t                                  sel_q;
-  logic                                     mapped;
-  logic                                     mapped_q;
-  logic                                     read_only;
-  logic                                     read_only_q;
-  logic                                     value_ok;
-  logic                                     value_ok_q;
-  logic        [   APB_DATA_W-1:0]          read_data;
-  logic        [   APB_DATA_W-1:0]          read_data_q;
+  regs_select_t                                             sel;
+  regs_select_t                                             sel_q;
+  logic                                                     mapped;
+  logic                                                     mapped_q;
+  logic                                                     read_only;
+  logic                                                     read_only_q;
+  logic                                                     value_ok;
+  logic                                                     value_ok_q;
+  logic         [            APB_DATA_W-1:0]                read_data;
+  logic         [            APB_DATA_W-1:0]                read_data_q;
 
   // Transfers complete from the first cycle after reset, without wait states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,13 +158,13 @@ module bng_regs
   assign pready_o    = ready_q;
   assign access      = psel_i && penable_i && ready_q;
   assign write       = access && pwrite_i;
-  assign word_addr   = paddr_i[APB_ADDR_W-1:2];
-  assign cand_idx    = paddr_i[CandIdxWidth+1:2];
-  assign table_idx   = paddr_i[SIZE_IDX_W+1:2];
-  assign counter_idx = paddr_i[4:2];
+  assign word_addr   = paddr_i[APB_ADDR_W-1:ByteIdxWidth];
+  assign cand_idx    = paddr_i[CandIdxWidth+ByteIdxWidth-1:ByteIdxWidth];
+  assign table_idx   = paddr_i[SIZE_IDX_W+ByteIdxWidth-1:ByteIdxWidth];
+  assign counter_idx = paddr_i[CounterIdxWidth+ByteIdxWidth-1:ByteIdxWidth];
 
   function automatic logic at(logic [WordAddrWidth-1:0] addr, logic [APB_ADDR_W-1:0] reg_addr);
-    return {addr, 2'b00} == reg_addr;
+    return {addr, ByteIdxWidth'(0)} == reg_addr;
   endfunction
 
   always_comb begin
@@ -217,14 +192,17 @@ module bng_regs
     sel.ring_watermark = at(word_addr, REG_RING_WATERMARK);
 
     // Four-entry tables and the counter block
-    sel.size = (word_addr[WordAddrWidth-1:2] == REG_SIZE0[APB_ADDR_W-1:4]);
-    sel.rnti = (word_addr[WordAddrWidth-1:2] == REG_RNTI0[APB_ADDR_W-1:4]);
-    sel.counter        = (word_addr[WordAddrWidth-1:3] == REG_CNT_DECODES[APB_ADDR_W-1:5])
+    sel.size = (word_addr[WordAddrWidth-1:SIZE_IDX_W]
+        == REG_SIZE0[APB_ADDR_W-1:SIZE_IDX_W+ByteIdxWidth]);
+    sel.rnti = (word_addr[WordAddrWidth-1:SIZE_IDX_W]
+        == REG_RNTI0[APB_ADDR_W-1:SIZE_IDX_W+ByteIdxWidth]);
+    sel.counter = (word_addr[WordAddrWidth-1:CounterIdxWidth]
+        == REG_CNT_DECODES[APB_ADDR_W-1:CounterIdxWidth+ByteIdxWidth])
         && (int'(counter_idx) < NumCounters);
 
     // Candidate table, 48 words from CAND0
     sel.cand           = (word_addr[WordAddrWidth-1:CandIdxWidth]
-        == REG_CAND0[APB_ADDR_W-1:CandIdxWidth+2]) && (int'(cand_idx) < NUM_CAND);
+        == REG_CAND0[APB_ADDR_W-1:CandIdxWidth+ByteIdxWidth]) && (int'(cand_idx) < NUM_CAND);
   end
 
   // ==========================================================================
@@ -241,7 +219,7 @@ module bng_regs
 
   assign sel_scan_any = sel.scan_al || sel.scan_size || sel.scan_threshold || sel.scan_start;
 
-  assign mapped = (paddr_i[1:0] == 2'b00) && (sel.id || sel.build || sel.ctrl || sel.go
+  assign mapped = (paddr_i[ByteIdxWidth-1:0] == '0) && (sel.id || sel.build || sel.ctrl || sel.go
       || sel.status || sel.irq_status || sel.irq_enable || sel.occasion || sel.cce_llrs
       || sel.n_cce || sel.fill_len0 || sel.fill_len1 || sel.size || sel.ring_base
       || sel.ring_size || sel.ring_wr || sel.ring_rd || sel.ring_watermark || sel.counter
@@ -254,9 +232,9 @@ module bng_regs
   assign wdata_n_cce = pwdata_i[CCE_W-1:0];
   assign wdata_size = pwdata_i[A_W-1:0];
   assign wdata_cand = '{
-          size_mask: pwdata_i[15:12],
-          al_log2: pwdata_i[10:8],
-          first_cce: pwdata_i[7:0]
+          size_mask: pwdata_i[CAND_SIZES_LSB+:NUM_SIZES],
+          al_log2: pwdata_i[CAND_AL_LSB+:AL_LOG2_W],
+          first_cce: pwdata_i[CAND_CCE_LSB+:CCE_W]
       };
   assign wdata_scan_start = pwdata_i[$bits(scan_pos_t)-1:0];
   assign wdata_ring_rd = pwdata_i[RING_IDX_W:0];
@@ -284,7 +262,8 @@ module bng_regs
     value_ok = 1'b1;
     if (sel.cce_llrs) begin
       value_ok = (wdata_cce_llrs >= CCE_LLRS_W'(CCE_LLRS_MIN))
-          && (wdata_cce_llrs <= CCE_LLRS_W'(CCE_LLRS_MAX)) && (wdata_cce_llrs[1:0] == 2'b00);
+          && (wdata_cce_llrs <= CCE_LLRS_W'(CCE_LLRS_MAX))
+          && (wdata_cce_llrs[CceLlrsStepWidth-1:0] == '0);
     end else if (sel.n_cce) begin
       value_ok = (wdata_n_cce <= NCceMax);
     end else if (sel.size) begin
@@ -305,7 +284,7 @@ module bng_regs
   logic [APB_DATA_W-1:0] status;
 
   // Tables padded to a power of two, so that unused indices read 0
-  logic [2**3-1:0][31:0] counter_padded;
+  logic [2**CounterIdxWidth-1:0][COUNTER_W-1:0] counter_padded;
   cand_desc_t [2**CandIdxWidth-1:0] cand_padded;
 
   assign counter_padded = $bits(counter_padded)'(counter);
@@ -330,9 +309,9 @@ module bng_regs
     case (1'b1)
       sel.id:             read_data = BNG_ID;
       sel.build: begin
-        read_data[0]     = ScanRegs;
-        read_data[3:1]   = 3'(NUM_CORES);
-        read_data[31:16] = BNG_VERSION;
+        read_data[BUILD_VARIANT] = ScanRegs;
+        read_data[BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
+        read_data[BUILD_VERSION_LSB+:$bits(BNG_VERSION)] = BNG_VERSION;
       end
       sel.ctrl:           read_data[CTRL_HALT] = halt_q;
       sel.status:         read_data = status;
@@ -349,22 +328,22 @@ module bng_regs
       sel.size:           read_data[A_W-1:0] = size_q[table_idx];
       sel.rnti: begin
         read_data[RNTI_W-1:0] = rntis.value[table_idx];
-        read_data[31]         = rntis.valid[table_idx];
+        read_data[RNTI_VALID] = rntis.valid[table_idx];
       end
       sel.scan_al:        read_data[NUM_AL-1:0] = scan_al_mask;
       sel.scan_size:      read_data[NUM_SIZES-1:0] = scan_size_mask;
       sel.scan_threshold: read_data[MARGIN_W-2:0] = scan_threshold;
       sel.scan_start:     read_data[$bits(scan_pos_t)-1:0] = scan_start;
-      sel.ring_base:      read_data[AXI_ADDR_W-1:6] = ring_base_q;
+      sel.ring_base:      read_data[AXI_ADDR_W-1:RING_BASE_LSB] = ring_base_q;
       sel.ring_size:      read_data[RING_IDX_W-1:0] = ring_size_q;
       sel.ring_wr:        read_data[RING_IDX_W:0] = ring_wr_i;
       sel.ring_rd:        read_data[RING_IDX_W:0] = ring_rd_q;
       sel.ring_watermark: read_data[RING_IDX_W-1:0] = ring_watermark_q;
       sel.counter:        read_data = counter_padded[counter_idx];
       sel.cand: begin
-        read_data[7:0]   = cand_padded[cand_idx].first_cce;
-        read_data[10:8]  = cand_padded[cand_idx].al_log2;
-        read_data[15:12] = cand_padded[cand_idx].size_mask;
+        read_data[CAND_CCE_LSB+:CCE_W]       = cand_padded[cand_idx].first_cce;
+        read_data[CAND_AL_LSB+:AL_LOG2_W]    = cand_padded[cand_idx].al_log2;
+        read_data[CAND_SIZES_LSB+:NUM_SIZES] = cand_padded[cand_idx].size_mask;
       end
       default:            read_data = '0;
     endcase
@@ -448,7 +427,7 @@ module bng_regs
         irq_enable_q <= pwdata_i[IRQ_W-1:0];
       end
       if (ring_reset_o && sel_q.ring_base) begin
-        ring_base_q <= pwdata_i[AXI_ADDR_W-1:6];
+        ring_base_q <= pwdata_i[AXI_ADDR_W-1:RING_BASE_LSB];
       end
       if (ring_reset_o && sel_q.ring_size) begin
         ring_size_q <= pwdata_i[RING_IDX_W-1:0];
@@ -501,7 +480,7 @@ module bng_regs
       end else if (write_ok) begin
         if (sel_q.rnti) begin
           rnti_q.value[table_idx] <= pwdata_i[RNTI_W-1:0];
-          rnti_q.valid[table_idx] <= pwdata_i[31];
+          rnti_q.valid[table_idx] <= pwdata_i[RNTI_VALID];
         end
         if (sel_q.cand) begin
           cand_q[cand_idx] <= wdata_cand;
@@ -577,19 +556,19 @@ module bng_regs
   assign count_amount[CntAbandoned]  = CountAmountWidth'(count_i.fill_abandoned);
 
   for (genvar i = 0; i < NumCounters; i++) begin : gen_counter
-    logic        clear;
-    logic [32:0] sum;
-    logic [31:0] value_q;
+    logic                 clear;
+    logic [  COUNTER_W:0] sum;
+    logic [COUNTER_W-1:0] value_q;
 
     // A write clears the counter and the same cycle's increment is kept, so no event is lost
     assign clear = write_ok && sel_q.counter && (int'(counter_idx) == i);
-    assign sum   = {1'b0, clear ? 32'd0 : value_q} + 33'(count_amount[i]);
+    assign sum   = {1'b0, clear ? {COUNTER_W{1'b0}} : value_q} + (COUNTER_W + 1)'(count_amount[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         value_q <= '0;
       end else if (clear || (count_amount[i] != '0)) begin
-        value_q <= sum[32] ? '1 : sum[31:0];
+        value_q <= sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
       end
     end
 
@@ -599,8 +578,8 @@ module bng_regs
     `BNG_ASSERT(Saturates, (value_q == '1 && !clear) |=> value_q == '1)
 
 `ifdef BNG_ASSERT_ON
-    logic [31:0] previous_q;
-    logic        cleared_q;
+    logic [COUNTER_W-1:0] previous_q;
+    logic                 cleared_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
