@@ -1291,10 +1291,8 @@ M15    bng_ingress   control   test-top             caught
 M16    bng_ingress   control   test-top             caught
 M17    bng_ingress   data      test-top             caught
 M18    bng_ratrec    control   test-top             caught
-M19    bng_ratrec    data      test-ratrec-cycles   caught by a test written for it
 M20    bng_ratrec    data      test-top             caught
 M21    bng_sched     control   test-top             caught
-M22    bng_sched     control   test-top             caught
 M23    bng_sched     data      test-top             caught
 M24    bng_sched     data      test-top             caught
 M26    bng_regs      data      test-top             caught
@@ -1311,16 +1309,30 @@ M36    bng_sc        control   test-core            caught
 M38    bng_regs      control   test-top             caught
 M39    bng_sc        data      test-core            caught
 M41    bng_sc        data      test-core            caught by a test written for it
+M42    bng_sched     control   test-sched-scan      open, redundant in reachable states
+M43    bng_ratrec    data      test-top             caught
 =====  ============  ========  ===================  ================================
 
 M03 is proved equivalent by eqy on bng_sc_lane_fg. M04 changes only entries
 past the node size, which no reader uses, and M08 changes a function only at
 a stage where both sides return 1. Their reasons are given in full in
-``dv/mutants/mutants.tsv``. M19, M31 and M41 survived their first tests and
-are caught by the tests written for them (test-ratrec-cycles, a waiting job
-taken at its set-up hand-off, test-crc-lag, AllFlaggedLow, and test-core,
-NoNodeAfterAllFlagged). M41 comes from the probe of section 7.1 and was not
-part of the CI run above.
+``dv/mutants/mutants.tsv``. M31 and M41 survived their first tests and are
+caught by the tests written for them (test-crc-lag, AllFlaggedLow, and
+test-core, NoNodeAfterAllFlagged). M41 comes from the probe of section 7.1
+and was not part of the CI run above.
+
+M19 and M22 left the table when the house-style renames of bng_ratrec_code
+and the ue enumerator removed their lines. M19 had survived its first test,
+and the set-up hand-off check written for it stays in test-ratrec-cycles.
+make mutants-draw added M43 and M42 in their place. Their outcomes come from
+``dv/mutants/run.sh --one`` on each row at seed 7, not from the CI run, and
+each was run before main's M41 was merged, under the number the draw gave it
+then (M41 and M40), with the same line and fault. M43 is caught by random@5.
+M42 survives test-sched-scan and is open, because the check it changes is
+redundant in every reachable state. The start position found at GO never
+lies on an AL without start positions, and the cursor moves only to lower
+ALs, which have at least as many. eqy matches the register that holds the
+check and cannot show the two equal, and no waiver is left.
 
 7.1 Probe of Units with Few Rows
 --------------------------------
