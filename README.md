@@ -228,5 +228,5 @@ weakness found by a test or by reasoning.
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in one cycle | Core 0's record must be queued first. The assertion CoreZeroQueuedFirst in bng_dma checks it in every simulation, and cover point BothDetectCore0First is reached in ring_both, but no test makes two detecting decodes end in the same cycle. |
 | Counter saturation | Saturation needs 2^32 increments and is not reached in simulation. The assertion Saturates in bng_regs states the rule, but no simulation reaches its condition. |
-| House style not applied everywhere | Enums and structs are declared inside bng_sc_ctrl, bng_chanbuf, bng_crc and bng_crc_queue rather than in the package, some registers that drive ports are named _o rather than _q (bng_sc_label, the trace outputs of bng_list), and bng_crc has literal widths. They were left because those units were being laid out (Bingen-SCL Design Review, section 7). The front-end units (bng_sched with its enumerators and end queue, bng_ratrec with bng_ratrec_code, and bng_regs) now follow the style. Their logic was proved equal to that of commit 4ee7635 outside the tree, so the layouts of bng_sched and bng_regs made from the earlier RTL stand. Yosys's equiv_make, equiv_induct and equiv_simple proved the synthesized bng_regs in both builds, bng_ratrec_code, bng_sched_scan, bng_sched_endq, and bng_ratrec with its sub-units cut out as ports. eqy proved bng_sched_enum, and bng_sched in both builds with its enumerator and end queue cut out the same way. The renames removed the lines of mutants M19 and M22, and M42, drawn in place of M22, is open because the check it changes is redundant in every reachable state (Bingen-SCL Test Plan, section 7). |
+| House style not applied everywhere | Enums and structs declared inside units, registers driving ports named _o and literal widths were left while those units were being laid out (Bingen-SCL Design Review, section 7), and have since been changed. A struct is still declared inside bng_sc_order. The front-end units (bng_sched with its enumerators and end queue, bng_ratrec with bng_ratrec_code, and bng_regs) were proved equal to their logic at commit 4ee7635 outside the tree, so the layouts of bng_sched and bng_regs made from the earlier RTL stand. Yosys's equiv_make, equiv_induct and equiv_simple proved the synthesized bng_regs in both builds, bng_ratrec_code, bng_sched_scan, bng_sched_endq, and bng_ratrec with its sub-units cut out as ports. eqy proved bng_sched_enum, and bng_sched in both builds with its enumerator and end queue cut out the same way. The renames removed the lines of mutants M19 and M22, and M42, drawn in place of M22, is open because the check it changes is redundant in every reachable state (Bingen-SCL Test Plan, section 7). |
 | CRC queue depth | `make formal` proves that the walk keeps every leaf two cycles further from the previous one than bng_crc_queue requires (crc_walk), and that at the walk's spacing at most 3 of the 6 queue entries are used, by leaves of at most 5 of the 6 bits an entry holds (crc_queue). The queue proof assumes the bound on visits per leaf of the constant interleaver table, which is asserted in every simulation but not proved, and it shows depth and width only, not order or completeness (Bingen-SCL Test Plan, section 6.5). |
