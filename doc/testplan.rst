@@ -805,9 +805,10 @@ the leaves against the depth of the CRC queue. The properties sit
 in checker modules in ``dv/formal``, bound to the units with ``bind``, so the
 RTL is not changed. Each property exists twice. With BNG_FORMAL defined it is
 a clocked assertion of one expression, the only form SymbiYosys reads. Without
-it, it is a concurrent assertion, and the bind file (``dv/formal/bng_fv.f``)
-puts every checker into every Verilator build of tb_core, the unit benches and
-the top-level testbench. A checker follows one item that it chooses freely (a
+it, it is a concurrent assertion, and the bind files (``dv/formal/bng_fv.f``,
+and ``dv/formal/bng_fv_core.f`` for the checker bound to bng_core) put every
+checker into every Verilator build of tb_core, the unit benches and the
+top-level testbench. A checker follows one item that it chooses freely (a
 push, an occasion, a lane of a word). A proof explores every choice, and a
 simulation draws one at random.
 
@@ -1258,8 +1259,8 @@ handshake, as sc_leaf does. The start of a decode only while the CRC queue is
 idle is assumed in crc_queue and asserted in simulation (StartWhenIdle in
 bng_crc and bng_crc_queue).
 
-The same checkers, compiled as concurrent assertions through the bind file
-``dv/formal/bng_fv.f``, are part of every Verilator build of make test, and
+The same checkers, compiled as concurrent assertions through the bind files
+``dv/formal/bng_fv.f`` and ``dv/formal/bng_fv_core.f``, are part of every Verilator build of make test, and
 they passed in both builds in the CI run of section 5.4. Of their concurrent
 forms, only ReadKeepsOwned, RankCounted, SaturatingSum and
 FollowedLeavesInOrder have been shown to fail on a planted fault in
@@ -1482,7 +1483,7 @@ the netlist in place of the RTL of bng_top, and runs test single
 (``GLS_TEST`` names another). It decodes four jobs and checks the one
 detection record, payload included, against the model. The define BNG_GLS
 drops the Build parameter from the instance, because the netlist has none.
-The property checkers of ``dv/formal/bng_fv.f`` and the cover points of
+The property checkers of ``dv/formal/bng_fv.f`` and ``dv/formal/bng_fv_core.f`` and the cover points of
 ``dv/coverage/bng_cover_bind.sv`` are bound into RTL modules and read their
 internal signals, so they are left out. The testbench's own assertions on the
 ports stay in, and the testbench makes no other hierarchical reference.

@@ -11,5 +11,4 @@ dv/formal/bng_fv_sched_endq.sv
 dv/formal/bng_fv_sched_own.sv
 dv/formal/bng_fv_ingress_own.sv
 dv/formal/bng_fv_sched_enum.sv
-dv/formal/bng_fv_crc_walk.sv
 dv/formal/bng_fv_bind.sv

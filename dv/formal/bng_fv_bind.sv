@@ -148,14 +148,3 @@ bind bng_sched_scan bng_fv_sched_enum #(
     .remaining_o   (remaining_o),
     .pipe_busy     (1'b0)
 );
-
-bind bng_core bng_fv_crc_walk u_fv_crc_walk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .dec_start_i  (dec_start),
-    .sel_valid_i  (sel_valid),
-    .leaf_valid_i (leaf_valid),
-    .leaf_count_i (leaf.count),
-    .queue_push_i (u_crc.u_queue.queue_push),
-    .queue_count_i(u_crc.u_queue.queue_count)
-);
