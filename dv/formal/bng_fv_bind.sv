@@ -96,7 +96,15 @@ bind bng_sched bng_fv_sched_own u_fv_sched_own (
     .held_q         (held_q),
     .head_occ       (head_occ),
     .outstanding_q  (outstanding_q),
-    .enum_offer     (enum_offer)
+    .enum_offer     (enum_offer),
+    .issue          (issue),
+    .end_valid_o    (end_valid_o),
+    .occasion_o     (occasion_o),
+    .run_occ_q      (run_occ_q),
+    .open_q         (open_q),
+    .drain_valid_q  (drain_valid_q),
+    .drain_occ_q    (drain_occ_q),
+    .end_full       (u_endq.full_q)
 );
 
 bind bng_ingress bng_fv_ingress_own u_fv_ingress_own (
@@ -132,7 +140,7 @@ bind bng_sched_enum bng_fv_sched_enum u_fv_sched_enum (
 );
 
 bind bng_sched_scan bng_fv_sched_enum #(
-    .CheckEnv(1'b0)
+    .HeldRule(1'b0)
 ) u_fv_sched_enum (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

@@ -12,14 +12,16 @@
 // The enumerator in turn relies on the scheduler: a start comes only while
 // nothing issues or with a flush, and an occasion that issues with jobs left
 // keeps issuing until it is flushed. The enumerator proof (BNG_FV_ENUM_ALONE)
-// assumes these two rules, and every simulation of the ue build checks them
-// (CheckEnv). The scan build ends an occasion at the 96th decode with jobs
-// left, so the second rule does not apply to it.
+// assumes these two rules, and the ownership proofs and every simulation
+// check them on the scheduler (CheckEnv). The scan build ends an occasion at
+// the 96th decode with jobs left, so the second rule (HeldRule) does not
+// apply to it.
 module bng_fv_sched_enum
   import bng_pkg::*;
 #(
     parameter bit Assume   = 1'b0,
-    parameter bit CheckEnv = 1'b1
+    parameter bit CheckEnv = 1'b1,
+    parameter bit HeldRule = 1'b1
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -50,7 +52,7 @@ module bng_fv_sched_enum
   assign offer_ok = !offer_o || (issue_i && !flush_i && remaining_o);
   assign free_ok  = !offer_o || !job_valid_o || job_ready_i;
   assign start_ok = !start_i || flush_i || !issue_i;
-  assign issue_ok = !issuing_q || issue_i || flush_i;
+  assign issue_ok = !HeldRule || !issuing_q || issue_i || flush_i;
 
   // Occasion issuing with jobs left in the previous cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,8 +119,17 @@ module bng_fv_sched_enum
       assert property (@(posedge clk_i) !rst_ni || !pipe_busy || issue_i || flush_i);
     end
 `else
-    logic unused_environment;
-    assign unused_environment = ^{start_ok, issue_ok, pipe_busy, CheckEnv};
+    // The scheduler's side of the pair, proved with the enumerator free
+    // within its contract. Neither rule reads an enumerator output of the
+    // current cycle.
+    if (CheckEnv) begin : gen_environment
+      StartWhenIdle :
+      assert property (@(posedge clk_i) !rst_ni || start_ok);
+      IssueHeld :
+      assert property (@(posedge clk_i) !rst_ni || issue_ok);
+    end
+    logic unused_pipe;
+    assign unused_pipe = pipe_busy;
 `endif
     OfferWhileIssuing :
     assert property (@(posedge clk_i) !rst_ni || offer_ok);

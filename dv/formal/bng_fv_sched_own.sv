@@ -46,7 +46,17 @@ module bng_fv_sched_own
     input logic [NUM_BUFS-1:0] held_q,
     input logic [   OCC_W-1:0] head_occ,
     input logic [         3:0] outstanding_q,
-    input logic                enum_offer
+    input logic                enum_offer,
+
+    // End-record state, for the issue helpers only
+    input logic             issue,
+    input logic             end_valid_o,
+    input logic [OCC_W-1:0] occasion_o,
+    input logic [OCC_W-1:0] run_occ_q,
+    input logic [      3:0] open_q,
+    input logic             drain_valid_q,
+    input logic [OCC_W-1:0] drain_occ_q,
+    input logic [      7:0] end_full
 );
 
   `BNG_FV_START_IN_RESET
@@ -204,6 +214,15 @@ module bng_fv_sched_own
   // Properties
   // ==========================================================================
 
+  // End slots of occasions past the last GO are empty
+  logic [7:0] full_open;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 8; i++) begin
+      full_open[i] = 4'(i) < open_q || !end_full[3'(head_occ[2:0] + 3'(i))];
+    end
+  end
+
 `ifdef BNG_FORMAL
   TakenOnlyAtStart :
   assert property (@(posedge clk_i) !rst_ni || &(~owned_o | prev_owned_q | prev_start_q));
@@ -229,6 +248,39 @@ module bng_fv_sched_own
   assert property (@(posedge clk_i) !rst_ni || held_q == hold_q);
   HelperStartConsumesValid :
   assert property (@(posedge clk_i) !rst_ni || &(~(starting_on | running_on) | ~valid_i));
+
+  // The record of an issuing occasion is not yet written, and a pending GO
+  // has a later number than the running occasion, which IssueHeld needs
+  HelperIssueUnwritten :
+  assert property (@(posedge clk_i) !rst_ni || !issue || !end_valid_o);
+  HelperPendingAfterRun :
+  assert property (@(posedge clk_i) !rst_ni || !pend_valid_q || !run_valid_q ||
+                   occasion_o != run_occ_q);
+  HelperOpenCount :
+  assert property (@(posedge clk_i) !rst_ni || OCC_W'(open_q) == occasion_o - head_occ + OCC_W'(1));
+  HelperRunOpen :
+  assert property (@(posedge clk_i) !rst_ni || !run_valid_q ||
+                   run_occ_q - head_occ < OCC_W'(open_q));
+  HelperRunUnwritten :
+  assert property (@(posedge clk_i) !rst_ni || !run_valid_q || !end_full[run_occ_q[2:0]]);
+  HelperPendingUnwritten :
+  assert property (@(posedge clk_i) !rst_ni || !(pend_valid_q || start) ||
+                   !end_full[occasion_o[2:0]]);
+  HelperFullOpen :
+  assert property (@(posedge clk_i) !rst_ni || &full_open);
+  HelperDrainAtHead :
+  assert property (@(posedge clk_i) !rst_ni || !drain_valid_q ||
+                   (drain_occ_q == head_occ && !end_valid_o && open_q != '0));
+  HelperOpenRange :
+  assert property (@(posedge clk_i) !rst_ni || (open_q < 4'd7 || (open_q == 4'd7 && go_full_o)));
+  HelperStartAlone :
+  assert property (@(posedge clk_i) !rst_ni || !start || !pend_valid_q);
+  HelperDrainFirst :
+  assert property (@(posedge clk_i) !rst_ni || !drain_valid_q ||
+                   ((!run_valid_q || run_occ_q != drain_occ_q) &&
+                    (!(pend_valid_q || start) || occasion_o != drain_occ_q)));
+  HelperPendingOpen :
+  assert property (@(posedge clk_i) !rst_ni || !(pend_valid_q || start) || open_q != '0);
 `else
   for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_properties
     TakenOnlyAtStart :
@@ -268,6 +320,21 @@ module bng_fv_sched_own
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((starting_on | running_on) & valid_i) == '0)
   else $error("%m: HelperStartConsumesValid failed");
+  HelperIssueUnwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !end_valid_o)
+  else $error("%m: HelperIssueUnwritten failed");
+  HelperPendingAfterRun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pend_valid_q && run_valid_q) |-> occasion_o != run_occ_q)
+  else $error("%m: HelperPendingAfterRun failed");
+  HelperOpenCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   OCC_W'(open_q) == occasion_o - head_occ + OCC_W'(1))
+  else $error("%m: HelperOpenCount failed");
+  HelperRunOpen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_valid_q |-> run_occ_q - head_occ < OCC_W'(open_q))
+  else $error("%m: HelperRunOpen failed");
 `endif
 
 endmodule
