@@ -29,7 +29,7 @@ list_sort=""
 for i in $(seq 0 15); do list_sort+=" list_sort/l$i"; done
 for k in $(seq 0 7); do list_sort+=" list_sort/r$k"; done
 
-proofs=${FORMAL_PROOFS:-"$list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8 sched_enum
+proofs=${FORMAL_PROOFS:-"$list_sort fifo/d4w3 fifo/d3w2 ratrec_combine sched_endq/d4 sched_endq/d8 sched_enum sched_scan
                         ownership/ue ownership/scan sc_leaf/prove sc_leaf/cover crc_walk/prove crc_walk/cover
                         crc_queue/contract crc_queue/walk crc_queue/fill crc_queue/walk_fill"}
 table=dv/formal/faults.tsv
