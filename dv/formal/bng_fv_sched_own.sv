@@ -335,6 +335,35 @@ module bng_fv_sched_own
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_valid_q |-> run_occ_q - head_occ < OCC_W'(open_q))
   else $error("%m: HelperRunOpen failed");
+  HelperRunUnwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_valid_q |-> !end_full[run_occ_q[2:0]])
+  else $error("%m: HelperRunUnwritten failed");
+  HelperPendingUnwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pend_valid_q || start) |-> !end_full[occasion_o[2:0]])
+  else $error("%m: HelperPendingUnwritten failed");
+  HelperFullOpen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &full_open)
+  else $error("%m: HelperFullOpen failed");
+  HelperDrainAtHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_valid_q |-> drain_occ_q == head_occ && !end_valid_o && open_q != '0)
+  else $error("%m: HelperDrainAtHead failed");
+  HelperOpenRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   open_q < 4'd7 || (open_q == 4'd7 && go_full_o))
+  else $error("%m: HelperOpenRange failed");
+  HelperStartAlone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pend_valid_q)
+  else $error("%m: HelperStartAlone failed");
+  HelperDrainFirst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_valid_q |-> (!run_valid_q || run_occ_q != drain_occ_q) &&
+                   (!(pend_valid_q || start) || occasion_o != drain_occ_q))
+  else $error("%m: HelperDrainFirst failed");
+  HelperPendingOpen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_valid_q || start) |-> open_q != '0)
+  else $error("%m: HelperPendingOpen failed");
 `endif
 
 endmodule
