@@ -149,7 +149,15 @@ module bng_fv_sched_endq
     end
   end
 
-`ifdef BNG_FORMAL
+`ifdef BNG_FV_ENDQ_WRITES_PROVED
+  // The ownership proofs hold the scheduler to these rules
+  WriteInWindow :
+  assert property (@(posedge clk_i) !rst_ni || &window_ok);
+  WriteOnce :
+  assert property (@(posedge clk_i) !rst_ni || &once_ok);
+  WriteOncePerCycle :
+  assert property (@(posedge clk_i) !rst_ni || &pair_ok);
+`elsif BNG_FORMAL
   WriteInWindow :
   assume property (@(posedge clk_i) !rst_ni || &window_ok);
   WriteOnce :

@@ -21,8 +21,8 @@ ue: smtbmc bitwuzla
 scan: smtbmc bitwuzla
 
 [script]
-ue: read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -f dv/formal/ownership.f -f dv/formal/bng_fv.f --top bng_fv_own_top
-scan: read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -f dv/formal/ownership_scan.f -f dv/formal/bng_fv.f --top bng_fv_own_top -G Build=bng_pkg::BUILD_SCAN
+ue: read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -D BNG_FV_ENDQ_WRITES_PROVED -f dv/formal/ownership.f -f dv/formal/bng_fv.f --top bng_fv_own_top
+scan: read_slang -D BNG_FORMAL -D BNG_NO_ASSERT -D BNG_FV_ENDQ_WRITES_PROVED -f dv/formal/ownership_scan.f -f dv/formal/bng_fv.f --top bng_fv_own_top -G Build=bng_pkg::BUILD_SCAN
 prep -top bng_fv_own_top
 setundef -undriven -anyseq
 
