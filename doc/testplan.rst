@@ -857,16 +857,20 @@ list_sort/li          bng_list_sort,         RankCounted and RanksDistinct of ca
 list_sort/rk          bng_list_sort,         LatencyTwo and SurvivorRanked of survivor k,  smtbmc bitwuzla,       21 s
                       full size              one task for each k from 0 to 7, rank         unbounded
                                              lemmas assumed                                (k-induction, 3)
-sched_enum            bng_sched_enum, two    OfferWhileIssuing, OfferIntoFreeOutput,       smtbmc bitwuzla,       12 s
+sched_enum            bng_sched_enum, two    OfferWhileIssuing, OfferIntoFreeOutput,       smtbmc bitwuzla,       10 s
                       cores, as built        ValidFromOffer, HeldUntilAccepted,            unbounded
                                              JobOfRunningOccasion, HelperPipeIssuing       (k-induction, 3)
-ownership/ue          bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       24 s
+sched_scan            bng_sched_scan, two    as sched_enum, without HelperPipeIssuing      smtbmc bitwuzla,       2 s
+                      cores, as built                                                      unbounded
+                                                                                           (k-induction, 3)
+ownership/ue          bng_ingress and        TakenOnlyAtStart, RunKeepsOwned,              smtbmc bitwuzla,       26 s
                       bng_sched (ue, two     OfferKeepsOwned, ReadKeepsOwned,              unbounded
                       cores), enumerator     StartNotIntoFill, ReleasedNextCycle,          (k-induction, 3)
                       free                   HeldKeepsOwned, HeldStaysEmpty,
                                              StoreNotWrittenWhileOwned, FillNeverOwned,
-                                             FirstBeatWaits
-ownership/scan        as above, scan build,  as above                                      smtbmc bitwuzla,       20 s
+                                             FirstBeatWaits, StartWhenIdle, IssueHeld,
+                                             WriteInWindow, WriteOnce, WriteOncePerCycle
+ownership/scan        as above, scan build,  as above, without IssueHeld                   smtbmc bitwuzla,       18 s
                       scan enumerator free                                                 unbounded
                                                                                            (k-induction, 3)
 sc_leaf/prove         bng_sc_leaf request    ChainTakenWhenOffered, ChainOnlyInFlight,     abc pdr, unbounded     32 s
@@ -906,7 +910,13 @@ FORMAL_JOBS = 2), which took 3 minutes 12 seconds of wall time on the same
 machine at a load average of about 20. A second run of the six with
 FORMAL_JOBS = 1 on a lighter load took 98 s, crc_walk/prove 26 s and
 crc_walk/cover 35 s of it. The whole list has not been run together since
-they were added.
+they were added. The rows of sched_enum, sched_scan and the two ownership
+proofs come from another run of those four alone (make formal
+FORMAL_PROOFS="sched_enum sched_scan ownership/ue ownership/scan"
+FORMAL_JOBS=2, load average about 16), which took 30 s of wall time and 46 s
+of processor time. The scheduler rules and their helpers added 2 s and 6 s
+to the two ownership proofs against the figures of the full run, and
+sched_scan is new.
 
 The properties state the following rules.
 
@@ -940,13 +950,21 @@ The properties state the following rules.
   store is never written in an owned buffer. Together these give one release
   for every start: ownership can neither fall while an occasion issues nor
   rise again without a new start.
-* Enumerator offer contract. The ue enumerator offers a job only while its
+* Enumerator offer contract. Either enumerator offers a job only while its
   occasion issues, is not flushed and has jobs left, and only into a free
   output. Its output is valid exactly when a job was offered in the cycle
   before or a valid job was not taken, a job that is not taken stays
   unchanged, and an offered job carries the running occasion's number and
   buffer. The ownership proofs assume this contract in place of the
   enumerator.
+* Scheduler rules. An occasion starts only while nothing issues or together
+  with a flush (StartWhenIdle). In the ue build an occasion that issued with
+  jobs left in one cycle still issues in the next unless it is flushed
+  (IssueHeld). The scan build ends an occasion at its 96th decode with jobs
+  left, so IssueHeld is not a rule there. The scheduler writes each
+  occasion's end record once, within the depth of the end-record queue from
+  its head, and never on two ports in one cycle (WriteInWindow, WriteOnce,
+  WriteOncePerCycle).
 * Hold after SCAN_LIMIT (Bingen-SCL Interface, sections 5.4 and 6). The
   checker keeps its own hold flag. The hold begins when an occasion on the
   buffer ends with SCAN_LIMIT, unless DISCARDn is written in that cycle or a
@@ -1025,7 +1043,8 @@ Proof           Assumptions
 fifo            no push while full, no pop while empty
 ratrec_combine  stored LLRs in [-31, +31]
 sched_endq      each occasion's record written once, within Depth of the
-                head, and never on two ports in one cycle
+                head, and never on two ports in one cycle, proved on
+                bng_sched by ownership/ue and ownership/scan
 list_sort/rk    the rank lemmas of every candidate, proved by list_sort/li
 ownership       GO writes at least two cycles apart, never refused and
                 never with ABORT. Rate recovery reads a buffer only from
@@ -1036,9 +1055,8 @@ ownership       GO writes at least two cycles apart, never refused and
                 offers a job only while its occasion issues and has jobs
                 left, into a free output, with that occasion's number and
                 buffer, and holds it until accepted.
-sched_enum      a start only while nothing issues or with a flush, and an
-                occasion that issues with jobs left keeps issuing until it
-                is flushed
+sched_enum      StartWhenIdle and IssueHeld, proved by ownership/ue
+sched_scan      StartWhenIdle, proved by ownership/scan
 sc_leaf         the walk controller starts and ends a decode only while the
                 leaf is idle, issues the chunks of a node back to back and
                 no step after a stop, and offers leaves of the sizes of the
@@ -1058,29 +1076,57 @@ crc_queue       a decode starts only while the queue is idle, a leaf has 1
 In ownership/ue and ownership/scan the enumerator (bng_sched_enum or
 bng_sched_scan) is replaced by a stub whose outputs are free within the offer
 contract above. The scan stub can raise SCAN_LIMIT in any cycle, so a hold is
-reached within a few cycles rather than after the 96th decode. sched_enum
-proves the contract on bng_sched_enum alone, under two rules of the
-scheduler, which it assumes and every simulation of the ue build asserts
-(StartWhenIdle: a start comes only while nothing issues or with a flush;
-IssueHeld: an occasion that issues with jobs left keeps issuing until it is
-flushed). These two rules are not proved. In the scheduler they rest on the
-end-record queue keeping its head while an occasion issues, and an ownership
-proof with the enumerator itself did not close by k-induction for that
-reason. abc pdr, run on that design before the hold properties were added,
-proved 15 of its 22 properties in eight minutes and left the rest open, and a
-bounded run reached 10 cycles in four minutes, too few for a fill and a first
-job. The contract is asserted on both enumerators in every simulation
-(bng_fv_sched_enum is bound to bng_sched_enum and bng_sched_scan), and its
-proof on bng_sched_scan is not run. Store reads are tied off, because they
-play no part in ownership.
+reached within a few cycles rather than after the 96th decode. Store reads
+are tied off, because they play no part in ownership. The contract is
+asserted on both enumerators in every simulation (bng_fv_sched_enum is bound
+to bng_sched_enum and bng_sched_scan), and so is StartWhenIdle. IssueHeld is
+asserted in the ue build only.
+
+The ownership proofs and the enumerator proofs form assume-guarantee pairs.
+ownership/ue proves StartWhenIdle and IssueHeld on bng_sched with the
+enumerator free within its contract, and sched_enum proves the contract on
+bng_sched_enum under those two rules. ownership/scan and sched_scan form the
+same pair with StartWhenIdle alone. A proof of the scheduler with the real
+enumerator did not close by k-induction, and abc pdr, run on that design
+before the hold properties were added, proved 15 of its 22 properties in
+eight minutes and left the rest open.
+
+The pair is sound. Every property on both sides is a safety property, so a
+failure of the joined design has a first cycle t in which the contract or a
+rule fails. The rules in cycle t read only the scheduler's registers, abort_i
+and the checker's own record of the cycle before. No enumerator output of
+cycle t enters them, and remaining_o enters IssueHeld only through that
+record. The contract of cycle t can always be met by an enumerator that
+offers nothing and holds its output, so assuming it in cycle t removes no
+behaviour of the scheduler in that cycle. ownership therefore proves the
+rules in cycle t from the contract in the cycles before t alone, and the
+rules hold in cycle t. sched_enum then gives the contract in cycle t from
+the rules up to and including cycle t. It does need the rules of the same
+cycle, because the ue enumerator gates its offer by flush_i and not by
+issue_i, so OfferWhileIssuing in cycle t rests on IssueHeld in cycle t. This
+is safe because the dependence runs one way only. bng_sched_scan gates its
+offer by issue_i itself. Both proofs of a pair read the same RTL, and the
+ownership proofs hold the other neighbours to the assumptions of the table
+above, which each pair inherits.
 
 Some proofs use helper assertions (names starting with Helper), which are
 proved and simulated like the other properties. The bng_sched_endq proof has
 four that tie the reference to the queue's storage. The ownership proofs have
 HelperHold, which ties the checker's hold flag to the scheduler's, and
 HelperStartConsumesValid, which states that a starting or running occasion's
-buffer has its valid flag clear. sched_enum has HelperPipeIssuing, which
-states that a picked job waits only while its occasion issues or is flushed. crc_walk has helpers that tie the walk
+buffer has its valid flag clear. For IssueHeld and the write rules they have
+eleven more, which tie the scheduler's occasion numbers to the end-record
+queue. The count of open end records equals the last GO's occasion number
+less the head's, plus one, and stays below 8 (HelperOpenCount,
+HelperOpenRange). The running, draining, starting and pending occasions lie
+in that window, their records are not yet written, a draining occasion is
+the head and differs from the running and pending ones, and no slot past the
+last GO is full (HelperRunOpen, HelperPendingOpen, HelperRunUnwritten,
+HelperPendingUnwritten, HelperDrainAtHead, HelperDrainFirst,
+HelperPendingAfterRun, HelperStartAlone, HelperFullOpen). An occasion that
+issues therefore has no record at the head (HelperIssueUnwritten).
+sched_enum has HelperPipeIssuing, which states that a picked job waits only
+while its occasion issues or is flushed. crc_walk has helpers that tie the walk
 controller, the leaf and the model of bng_list together (a selecting leaf
 holds the walk, the rounds of a leaf follow its kind and size, the order
 finds its ranks ahead of the rounds), and crc_queue has
@@ -1120,7 +1166,7 @@ own_release_late           ownership/ue    ReleasedNextCycle
 own_ready_ignores_owner    ownership/ue    FirstBeatWaits
 endq_out_swapped           sched_endq/d8   LeaveIntact
 endq_emit_unready          sched_endq/d8   EmitIsHandshake
-own_offer_dropped          ownership/ue    OfferKeepsOwned
+own_offer_dropped          ownership/ue    ReadKeepsOwned
 own_taken_on_discard       ownership/ue    TakenOnlyAtStart
 ls_tie_swapped             list_sort/l0    RankCounted
 ls_rank_flipped            list_sort/l5    RankCounted, RanksDistinct
@@ -1128,7 +1174,7 @@ ls_invalid_ahead           list_sort/l9    RankCounted
 ls_metric_early            list_sort/r2    SurvivorRanked
 ls_valid_dropped           list_sort/r7    SurvivorRanked
 ls_out_early               list_sort/r0    LatencyTwo
-own_hold_not_begun         ownership/scan  HelperHold
+own_hold_not_begun         ownership/scan  HeldKeepsOwned, HelperHold
 own_hold_kept_on_discard   ownership/scan  HelperHold
 own_hold_kept_on_fresh_go  ownership/scan  HelperHold
 enum_offer_into_busy       sched_enum      OfferWhileIssuing
@@ -1144,6 +1190,14 @@ queue_entry_narrow         crc_queue/      WaitingLeafFits
 queue_depth_two            crc_queue/walk  QueueNeverFull
 walk_leaf_each_round       crc_walk/prove  HelperGoSpaced
 walk_count_doubled         crc_walk/prove  HelperLeafRounds, WalkSpacing
+sched_start_keeps_run      ownership/ue    StartWhenIdle
+sched_issue_paused_by_go   ownership/ue    IssueHeld
+scan_start_keeps_run       ownership/scan  StartWhenIdle
+scan_offer_into_busy       sched_scan      OfferIntoFreeOutput
+scan_offer_in_flush        sched_scan      OfferWhileIssuing
+scan_job_buffer_stale      sched_scan      JobOfRunningOccasion
+sched_run_record_twice     ownership/ue    HelperDrainAtHead
+sched_cancel_run_number    ownership/ue    WriteInWindow
 =========================  ==============  =====================================================
 
 For fifo_read_wrap abc pdr reports a counterexample, which yosys-witness then
@@ -1151,9 +1205,9 @@ fails to convert, so the run ends in an error after the engine's FAIL. The
 fault run counts this as caught. Each proof stops at its first failing step,
 so a property that would fail later is not listed when another property of
 the same proof fails first. LeaveInOrder, StoreNotWrittenWhileOwned,
-FillNeverOwned, HeldStaysEmpty, OfferIntoFreeOutput, ValidFromOffer,
-HeldUntilAccepted and the helpers other than HelperEntry and HelperHold are
-not seen failing here. FollowedInside checks the checker's own count and
+FillNeverOwned, HeldStaysEmpty, ValidFromOffer, HeldUntilAccepted,
+WriteOnce, WriteOncePerCycle and the helpers other than HelperEntry,
+HelperHold and HelperDrainAtHead are not seen failing here. FollowedInside checks the checker's own count and
 cannot fail through the RTL.
 
 A fault in the rank logic of bng_list_sort must be caught by a lemma task,
@@ -1171,6 +1225,49 @@ are not part of that run and were caught when run alone by make formal-faults.
 The two leaf faults offer a chained round as a first round or as a sum,
 without its chain bit, while bng_list is busy.
 
+The rows of the ownership, sched_enum and sched_scan proofs, 22 of them,
+were run again after the scheduler rules and the write rules were added to
+the ownership proofs (make formal-faults with those names, FORMAL_JOBS = 2).
+Every row was caught, in 3 minutes 27 seconds of wall time. The failed
+properties of own_offer_dropped and own_hold_not_begun in the table are from
+that run and differ from the earlier one, because the added helpers change
+the step at which the proof stops. sched_start_keeps_run and
+scan_start_keeps_run let a start take effect without stopping the running
+occasion. sched_issue_paused_by_go drops the issue signal in the cycle of a
+GO write. sched_run_record_twice writes the running occasion's record when
+it moves to the draining set as well as when it drains, and
+sched_cancel_run_number writes a cancel record under the running occasion's
+number. The three scan rows offer into a busy output, offer during a flush
+and take the job's buffer from the wrong occasion.
+
+The five faults of crc_queue and crc_walk were run alone by make formal-faults
+with FORMAL_JOBS = 1 and FORMAL_FAULTS set to them, in 76 s to 96 s each. The
+first three shrink the queue to five entries, its entries to five bits and,
+at the walk's spacing, the queue to two entries. The last two give leaf_valid
+at every broadcast of a leaf and double the bit count of a RATE1 leaf.
+walk_leaf_each_round is reported by HelperGoSpaced, a helper of crc_walk,
+which allows no round to be accepted in the cycle of a leaf_valid. A fault in
+the CRC queue shows only once a leaf of 13 visits has been followed by several
+short ones, and a fault in the spacing only once one leaf has followed
+another, so run.sh deepens the base case to 24 cycles for crc_queue/contract,
+32 for crc_queue/walk and 20 for crc_walk/prove, in place of 10.
+
+Rows whose proof column reads sim:<target>:<assertion> check the concurrent
+forms in simulation. Such a row is applied to a copy of the whole tree under
+the build folder, and make <target> runs in the copy on SEED. The target may
+carry make variables, and it stops at its first failure, as in the mutant
+copies. The row is caught only when the target fails and the named assertion
+is reported failing in one of the copy's logs. A build error, a run past
+FORMAL_SIM_TIMEOUT (1,800 s) or a failure of any other check leaves it
+uncaught. Verilator ends a simulation at the first failing assertion, so each
+fault was chosen to make its own assertion fail first. make formal-faults
+runs these rows with the proof rows, FORMAL_FAULTS=sim runs them alone, and
+make mutants runs them in CI after its own rows (section 8).
+
+The table below gives the simulation rows and the assertion that failed in
+each, in make formal-faults FORMAL_FAULTS=sim.
+
+=========================  ===========  ==========================================  =========================
 Fault                      Unit         Test                                        Failed assertion
 =========================  ===========  ==========================================  =========================
 store_read_other_buffer    bng_ratrec   test-top-single                             StoreReadOwned
@@ -1206,43 +1303,17 @@ repetition sum, and fifo_read_write_slot reads the FIFO at the write pointer
 tb_list_sort alone, because a change of bng_list_sort also recompiles the
 largest files of tb_list, which took most of the 575 s of a first run with
 both benches.
-=======
-The five faults of crc_queue and crc_walk were run alone by make formal-faults
-with FORMAL_JOBS = 1 and FORMAL_FAULTS set to them, in 76 s to 96 s each. The
-first three shrink the queue to five entries, its entries to five bits and,
-at the walk's spacing, the queue to two entries. The last two give leaf_valid
-at every broadcast of a leaf and double the bit count of a RATE1 leaf.
-walk_leaf_each_round is reported by HelperGoSpaced, a helper of crc_walk,
-which allows no round to be accepted in the cycle of a leaf_valid. A fault in
-the CRC queue shows only once a leaf of 13 visits has been followed by several
-short ones, and a fault in the spacing only once one leaf has followed
-another, so run.sh deepens the base case to 24 cycles for crc_queue/contract,
-32 for crc_queue/walk and 20 for crc_walk/prove, in place of 10.
 
-Rows whose proof column reads sim:<target>:<assertion> check the concurrent
-forms in simulation. Such a row is applied to a copy of the whole tree under
-the build folder, and make <target> runs in the copy on SEED. The target may
-carry make variables, and it stops at its first failure, as in the mutant
-copies. The row is caught only when the target fails and the named assertion
-is reported failing in one of the copy's logs. A build error, a run past
-FORMAL_SIM_TIMEOUT (1,800 s) or a failure of any other check leaves it
-uncaught. Verilator ends a simulation at the first failing assertion, so each
-fault was chosen to make its own assertion fail first. make formal-faults
-runs these rows with the proof rows, FORMAL_FAULTS=sim runs them alone, and
-make mutants runs them in CI after its own rows (section 8).
-
-The table below gives the simulation rows and the assertion that failed in
-each, in make formal-faults FORMAL_FAULTS=sim.
-
-=========================  ===========  ==========================================  ==================
 6.5 Not Proved
 --------------
 
-The scheduler's rules StartWhenIdle and IssueHeld, on which the proof of the
-ue enumerator's contract rests, are checked in simulation only, and no proof
-joins the scheduler with either enumerator itself. The offer contract of the
-scan enumerator is checked in simulation only. The whole-set forms of the
-selection properties are checked in simulation only (section 6.2).
+No proof joins the scheduler with either enumerator itself. The scheduler and
+each enumerator are proved apart, and their join rests on the
+assume-guarantee argument of section 6.3. The ownership proofs keep the
+assumptions on the register file, rate recovery, the cores and the stream
+source of section 6.3, which are checked in simulation only. The whole-set
+forms of the selection properties are checked in simulation only
+(section 6.2).
 
 The proofs of the CRC queue take the bound on the visits of a leaf (Bingen-SCL
 Decoder Core, section 5.1) as an assumption in place of bng_crc_table. The

@@ -220,7 +220,7 @@ weakness found by a test or by reasoning.
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
 | Accuracy runs predate the channel buffer split | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed only by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, and `make eqy-chanbuf` proves 25 of its 26 partitions equal. The partition of the node labels and the labeler timed out in eqy and was proved outside it with equiv_simple and equiv_induct of Yosys, which the target does not run. |
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
-| Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
+| Proofs not complete | No proof joins the scheduler with either enumerator. The two are proved apart, the scheduler's rules under each enumerator's contract and the contract under the rules, and the pair is sound by the argument of Bingen-SCL Test Plan, section 6.3. The ownership proofs assume what the register file, rate recovery, the cores and the stream source guarantee, and the four whole-set checks of the selection network are checked in simulation only (section 6.5). |
 | Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation. ReadKeepsOwned, RankCounted, SaturatingSum and FollowedLeavesInOrder fail on planted faults in simulation (`make mutants`, Bingen-SCL Test Plan, section 6.4), but the concurrent forms of the other properties have not been shown to fail. |
 | Untested concurrent request | A first beat in the cycle an occasion releases its buffer has no top-level test, because no port shows that release. The ownership proof covers it. A first beat against a DISCARDn that clears a valid flag is tested in fill_status. ABORT and DISCARDn in one CTRL write (Bingen-SCL Interface, section 3) have no test of their own.
 | Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count. Cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was is not checked. |
