@@ -1097,17 +1097,19 @@ rule fails. The rules in cycle t read only the scheduler's registers, abort_i
 and the checker's own record of the cycle before. No enumerator output of
 cycle t enters them, and remaining_o enters IssueHeld only through that
 record. The contract of cycle t can always be met by an enumerator that
-offers nothing and holds its output, so assuming it in cycle t removes no
-behaviour of the scheduler in that cycle. ownership therefore proves the
+offers nothing and holds its output, so assuming it in cycle t excludes no
+value of what the rules read in that cycle. ownership therefore proves the
 rules in cycle t from the contract in the cycles before t alone, and the
 rules hold in cycle t. sched_enum then gives the contract in cycle t from
 the rules up to and including cycle t. It does need the rules of the same
 cycle, because the ue enumerator gates its offer by flush_i and not by
 issue_i, so OfferWhileIssuing in cycle t rests on IssueHeld in cycle t. This
 is safe because the dependence runs one way only. bng_sched_scan gates its
-offer by issue_i itself. Both proofs of a pair read the same RTL, and the
-ownership proofs hold the other neighbours to the assumptions of the table
-above, which each pair inherits.
+offer by issue_i itself. The write rules and the ownership properties are
+not assumed by any enumerator proof, so they hold in the joined design once
+the contract holds in every cycle. Both proofs of a pair read the same RTL,
+and the ownership proofs hold the other neighbours to the assumptions of the
+table above, which each pair inherits.
 
 Some proofs use helper assertions (names starting with Helper), which are
 proved and simulated like the other properties. The bng_sched_endq proof has
@@ -1207,7 +1209,8 @@ so a property that would fail later is not listed when another property of
 the same proof fails first. LeaveInOrder, StoreNotWrittenWhileOwned,
 FillNeverOwned, HeldStaysEmpty, ValidFromOffer, HeldUntilAccepted,
 WriteOnce, WriteOncePerCycle and the helpers other than HelperEntry,
-HelperHold and HelperDrainAtHead are not seen failing here. FollowedInside checks the checker's own count and
+HelperHold and HelperDrainAtHead are not seen failing here. FollowedInside
+checks the checker's own count and
 cannot fail through the RTL.
 
 A fault in the rank logic of bng_list_sort must be caught by a lemma task,
