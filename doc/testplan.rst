@@ -1340,6 +1340,12 @@ forms, only ReadKeepsOwned, RankCounted, SaturatingSum and
 FollowedLeavesInOrder have been shown to fail on a planted fault in
 simulation (section 6.4).
 
+StartWhenIdle in the scan build and the ownership helpers added for
+IssueHeld joined the concurrent assertions after that CI run. They passed in
+make test-sched-scan and in the ue top-level tests single, go_go_go,
+new_mid_search, abort_at_start, go_at_start, go_full and abandon_idle. The
+rest of make test has not been run with them.
+
 7. Mutants
 ==========
 
