@@ -290,12 +290,46 @@ discard_owned       DISCARD1 from 2 to 40 cycles after the GO of a short
                     exactly, the fill must end valid with its whole length, and
                     at least one discard must act while the buffer is owned
                     (its first beat taken after the cycle the discard acts)
+abort_discard       ABORT with DISCARDn in one CTRL write. With no occasion
+                    open the ABORT changes nothing, the next GO takes the next
+                    occasion number, and VALID0 reads set in the transfer
+                    directly after the write and clear in the one after. With
+                    an occasion of 16 AL 2 jobs on the other buffer, which
+                    must end with ABORTED, buffer 1 is idle (STATUS unchanged,
+                    a later fill taken as offered), valid (VALID1 read as
+                    above, and a first beat held by it taken in the second
+                    cycle after the access phase) or filling for a waiting GO,
+                    with its first beat 12 cycles before the access phase or
+                    in the cycle the write acts (the GO is cancelled and the
+                    fill ends valid with its whole length). Last, buffer 1 is
+                    owned by the occasion that the ABORT stops, with the first
+                    beat of the next fill waiting, which must be taken no
+                    earlier than the second cycle after the access phase and
+                    end valid. In the scan build buffer 1 is also held after
+                    SCAN_LIMIT, where the ABORT leaves the hold and the discard
+                    ends it (OWNED1 read set, then clear). Each fill that the
+                    discard met is then searched exactly against the model
+counter_saturate    each counter in turn written 1 below 2^32 - 1 (2 below for
+                    CNT_SKIPPED, which one end record raises by more) with the
+                    others cleared, then a full occasion, a cancelled GO behind
+                    a reuse occasion, 37 unmarked beats and two cut fills. The
+                    written counter must read 2^32 - 1, every other counter
+                    exactly its events from the model, and a clearing write
+                    must leave 0. The testbench writes the counter's register
+                    (value_q in bng_regs) through a hierarchical reference,
+                    which is the only internal register it writes. Assertions
+                    are off while CNT_DECODES is written, because Verilator
+                    5.052 evaluates the Saturates assertion of every counter
+                    from the first counter's register
 ==================  ===========================================================
 
-Counter saturation at 2^32 - 1 is not reached in simulation, because the
-fastest increment (one dropped beat a cycle) needs 2^32 cycles. The assertion
-Saturates in bng_regs states that a saturated counter stays saturated until
-it is cleared, but no simulation reaches its condition.
+Counter saturation at 2^32 - 1 is not reached from the ports in
+simulation, because the fastest increment (one dropped beat a cycle) needs
+2^32 cycles. counter_saturate therefore starts each counter just below the
+limit. In Verilator 5.052 the assertion Saturates in bng_regs follows the
+register of CNT_DECODES in every counter. Counters 1 to 5 report a failure
+while CNT_DECODES stands at 2^32 - 1, and none while they stand there
+themselves, so the register reads of counter_saturate are the check.
 
 Each sweep of counter_clear, irq_clear and ring_race checks one rule against
 the read timing of Bingen-SCL Interface (section 2). A read returns the
@@ -418,6 +452,18 @@ go_at_start         a reuse GO for the running buffer against the TLAST that let
                     first job, its buffer consumed. The running occasion ends
                     ABANDONED and the reuse occasion matches the model
 latency             occasion latency, four occasions of 48 N = 512 decodes
+both_finish         two AL 4 candidates at E = 512 and 128 LLRs per CCE, each a
+                    detection, with payloads of 140 and 95, 139 and 94, and 120
+                    and 61 bits. Core 1 decodes the smaller payload and starts
+                    after the first job's rate recovery, so both decodes end in
+                    the same cycle. The testbench samples the two core result
+                    valids inside bng_top. In an occasion where both rise in the
+                    same cycle with a detection, the ring must hold core 0's
+                    record first, and the test fails unless at least one
+                    occasion reaches that case. +BOTH_SWEEP=<A> runs the second
+                    payload from 12 to 140 behind a first payload of A and logs
+                    the cycles between the two results, which is how the pairs
+                    were chosen
 ==================  ===============================================================
 
 The latency test measures the cycles from the completion of the GO write to

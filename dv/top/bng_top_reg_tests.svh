@@ -66,6 +66,7 @@ class bng_top_reg_tests;
       "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race", "ctrl_read": return 1'b1;
       "reset_apb", "ring_resize", "discard_fill", "go_handoff":                        return 1'b1;
       "reg_access", "fill_status", "go_discard", "discard_owned":                      return 1'b1;
+      "abort_discard", "counter_saturate":                                           return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -119,6 +120,8 @@ class bng_top_reg_tests;
       "fill_status":   t_fill_status();
       "go_discard":    t_go_discard();
       "discard_owned": t_discard_owned();
+      "abort_discard": t_abort_discard();
+      "counter_saturate": t_counter_saturate();
       default:         $fatal(1, "unknown register test %s", name);
     endcase
   endtask
@@ -3782,6 +3785,449 @@ class bng_top_reg_tests;
     if (owned == 0) bng_log::error("discard_owned: no DISCARD1 acted while the search owned buffer 1");
     bng_log::note($sformatf("discard_owned: %0d of %0d discards acted while buffer 1 was owned", owned,
                             delays.size()));
+  endtask
+
+  // ==========================================================================
+  // ABORT and DISCARD in one CTRL write
+  // ==========================================================================
+
+  // ABORT and DISCARDn in one write act as two writes of the same cycle, and
+  // the discard sees buffer n as it stood before the ABORT. Buffer 1 is
+  // idle, valid, filling or owned by the occasion that the ABORT stops. An
+  // occasion of sixteen AL 2 jobs runs when the write is made, so the ABORT
+  // leaves jobs unissued and its end record must carry ABORTED.
+  localparam int AbortDelay = 300;
+
+  localparam int unsigned BufferOneBits = BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1 | BNG_STATUS_FILLING1 |
+      BNG_STATUS_OWNED1;
+
+  task automatic t_abort_discard();
+    fw.serve = 1'b0;
+    sfw.serve = 1'b0;
+    quiet_memory();
+    setup_ring_build(64, 0, 0);
+    abort_discard_none();
+    abort_discard_idle();
+    abort_discard_valid(1'b0);
+    abort_discard_valid(1'b1);
+    abort_discard_filling(-12);
+    abort_discard_filling(1);
+    abort_discard_owned();
+    if (scan_build) abort_discard_held();
+  endtask
+
+  // Sixteen AL 2 jobs on buffer, scored as an abandoned occasion
+  task automatic abort_running(int buffer, int seed);
+    bng_image image = pressure_image(PressureDetections, seed);
+    bng_fill request;
+    int decodes;
+    env.fill_wait(buffer, image, request);
+    pressure_go(buffer, image, PressureDetections, decodes);
+    if (scan_build) sfw.expected[$].exact = 1'b0;
+    else fw.expected[$].exact = 1'b0;
+  endtask
+
+  // Beats of image into buffer, the first offered from cycle first_offer,
+  // the middle ones back to back and the TLAST beat from cycle last_offer
+  task automatic abort_fill(int buffer, bng_image image, longint unsigned first_offer,
+                            longint unsigned last_offer, output longint unsigned first_taken);
+    virtual bng_stream_if svif = env.svif;
+    int beats = (image.llr.size() + 7) / 8;
+    longint unsigned limit = last_offer + 2000;
+    if (!env.source.idle()) $fatal(1, "abort_discard: fill while the stream source is busy");
+    @(negedge svif.clk_i);
+    while (env.pvif.cycle < first_offer) @(negedge svif.clk_i);
+    for (int b = 0; b < beats; b++) begin
+      if (b > 0) @(negedge svif.clk_i);
+      if (b == beats - 1 && b > 0) begin
+        svif.tvalid = 1'b0;
+        while (env.pvif.cycle < last_offer) @(negedge svif.clk_i);
+      end
+      svif.tvalid = 1'b1;
+      svif.tuser = {buffer[0], b == 0};
+      svif.tlast = b == beats - 1;
+      svif.tkeep = 8'hFF;
+      for (int j = 0; j < 8; j++) begin
+        int i = 8 * b + j;
+        svif.tdata[8*j+:8] = i < image.llr.size() ? image.llr[i] : 8'(rng.next32());
+        if (b == beats - 1 && i >= image.llr.size()) svif.tkeep[j] = 1'b0;
+      end
+      forever begin
+        #(SettlePs);
+        if (svif.tready === 1'b1) break;
+        if (env.pvif.cycle > limit) $fatal(1, "abort_discard: fill into buffer %0d stalled at beat %0d", buffer, b);
+        @(negedge svif.clk_i);
+      end
+      if (b == 0) first_taken = env.pvif.cycle;
+    end
+    @(negedge svif.clk_i);
+    svif.tvalid = 1'b0;
+  endtask
+
+  // The occasion on the fill of buffer 1 is searched exactly
+  task automatic abort_search(bng_image image, string what);
+    int detections;
+    meet_config();
+    meet_go(1, 1'b0, image, image.llr.size(), env.pvif.cycle + 2, 1'b1, detections);
+    if (detections != 1) $fatal(1, "abort_discard: the model predicts %0d detections, the test was built for 1",
+                                detections);
+    meet_wait(what);
+  endtask
+
+  function int unsigned abort_write(int buffer);
+    return BNG_CTRL_ABORT | (buffer == 0 ? BNG_CTRL_DISCARD0 : BNG_CTRL_DISCARD1);
+  endfunction
+
+  // No occasion open, buffer 0 valid and buffer 1 idle. The ABORT changes
+  // nothing and the discard clears VALID0 from the second transfer after it.
+  task automatic abort_discard_none();
+    longint unsigned taken;
+    longint unsigned access;
+    int unsigned number;
+    timed_beat(env.pvif.cycle + 2, 1'b1, 1'b0, 1'b1, taken);
+    env.cycles(4);
+    apb.read(BNG_REG_OCCASION, number);
+    read_pair("ABORT, DISCARD0 and DISCARD1 with no occasion open", BNG_REG_CTRL,
+              BNG_CTRL_ABORT | BNG_CTRL_DISCARD0 | BNG_CTRL_DISCARD1, BNG_REG_STATUS, BNG_STATUS_VALID0,
+              BNG_STATUS_VALID0, 0);
+    env.cycles(40);
+    apb.expect_read(BNG_REG_OCCASION, number);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_AXI_IDLE | BNG_STATUS_FILL_DONE0);
+    apb.expect_read(BNG_REG_FILL_LEN0, 8);
+    apb.expect_read(BNG_REG_FILL_LEN1, 0);
+    apb.expect_read(BNG_REG_RING_WR, 0);
+    apb.expect_read(BNG_REG_IRQ_STATUS, 0);
+    apb.expect_read(BNG_REG_CNT_SKIPPED, 0);
+    go_end_only(0, access);
+    wait_ring_wr(1, "end record of the GO after ABORT with no occasion open");
+    drain_build();
+    expect_all_closed("abort_discard");
+    apb.write(BNG_REG_IRQ_STATUS, BNG_IRQ_OCC_DONE);
+    bng_log::note("abort_discard: no occasion open, buffer 0 valid and buffer 1 idle done");
+  endtask
+
+  // Buffer 1 idle while an occasion runs on buffer 0. A fill into buffer 1
+  // after the write is taken as offered and searched exactly.
+  task automatic abort_discard_idle();
+    bng_image next = meet_image(5400);
+    longint unsigned access;
+    longint unsigned first_taken;
+    int unsigned prior;
+    abort_running(0, 5410);
+    apb.read(BNG_REG_STATUS, prior);
+    if ((prior & BufferOneBits & ~BNG_STATUS_FILL_DONE1) != 0)
+      bng_log::error($sformatf("abort_discard: STATUS %08h, buffer 1 not idle before the write", prior));
+    env.cycles(AbortDelay);
+    access = env.pvif.cycle + 2;
+    timed_write(BNG_REG_CTRL, abort_write(1), access);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, prior, BufferOneBits);
+    meet_wait("occasion stopped with buffer 1 idle");
+    check_aborted(1);
+    abort_fill(1, next, env.pvif.cycle + 4, env.pvif.cycle + 12, first_taken);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BufferOneBits);
+    abort_search(next, "occasion on the fill after the write");
+    bng_log::note("abort_discard: buffer 1 idle done");
+  endtask
+
+  // Buffer 1 valid while an occasion runs on buffer 0. The valid flag reads
+  // set in the transfer directly after the write and clear in the transfer
+  // after that. With held, a first beat for buffer 1 is offered before the
+  // write and must be taken in the second cycle after its access phase.
+  task automatic abort_discard_valid(bit held);
+    bng_image fill = meet_image(5500 + held);
+    longint unsigned first_taken;
+    longint unsigned access;
+    abort_fill(1, fill, env.pvif.cycle + 2, env.pvif.cycle + 8, first_taken);
+    abort_running(0, 5520 + 20 * held);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BufferOneBits);
+    env.cycles(AbortDelay);
+    if (held) begin
+      longint unsigned taken;
+      access = env.pvif.cycle + 12;
+      fork
+        timed_write(BNG_REG_CTRL, abort_write(1), access);
+        timed_beat(access - 4, 1'b1, 1'b1, 1'b1, taken);
+      join
+      if (taken != access + DiscardTaken)
+        bng_log::error($sformatf("abort_discard: first beat held by VALID1 taken %0d cycles after the ABORT and DISCARD1 access phase, expected %0d",
+                                 int'(taken - access), DiscardTaken));
+      env.cycles(4);
+      apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BufferOneBits);
+      apb.expect_read(BNG_REG_FILL_LEN1, 8);
+      apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD1);
+    end else begin
+      read_pair("ABORT and DISCARD1 with buffer 1 valid", BNG_REG_CTRL, abort_write(1), BNG_REG_STATUS,
+                BufferOneBits, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BNG_STATUS_FILL_DONE1);
+      apb.expect_read(BNG_REG_FILL_LEN1, fill.llr.size());
+    end
+    meet_wait("occasion stopped with buffer 1 valid");
+    check_aborted(1);
+    bng_log::note(held ? "abort_discard: buffer 1 valid, first beat held done" : "abort_discard: buffer 1 valid done");
+  endtask
+
+  // Buffer 1 filling for a GO that waits, while an occasion runs on buffer
+  // 0. The ABORT cancels the waiting GO and the discard is ignored, so the
+  // fill completes valid and the next GO searches it. first is the cycle of
+  // the fill's first beat from the access phase, 1 being the cycle in which
+  // the write acts.
+  task automatic abort_discard_filling(int first);
+    bng_image next = meet_image(5600 + first);
+    longint unsigned access;
+    longint unsigned first_taken;
+    int detections;
+    abort_running(0, 5620 + first);
+    meet_config();
+    meet_go(1, 1'b0, next, next.llr.size(), env.pvif.cycle + 2, 1'b1, detections);
+    cancel_newest();
+    env.cycles(AbortDelay);
+    access = env.pvif.cycle + 20;
+    fork
+      timed_write(BNG_REG_CTRL, abort_write(1), access);
+      abort_fill(1, next, access + longint'(first), access + 10, first_taken);
+    join
+    if (first_taken != access + longint'(first))
+      bng_log::error($sformatf("abort_discard: first beat offered %0d cycles after the write taken after %0d", first,
+                               int'(first_taken - access)));
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BufferOneBits | BNG_STATUS_PENDING);
+    apb.expect_read(BNG_REG_FILL_LEN1, next.llr.size());
+    meet_wait("occasion stopped with buffer 1 filling");
+    abort_search(next, "occasion on the fill that the discard met");
+    check_aborted(3);
+    bng_log::note($sformatf("abort_discard: buffer 1 filling, first beat %0d cycles from the access phase, done", first));
+  endtask
+
+  // The occasion that the ABORT stops owns buffer 1, and the first beat of
+  // the next fill waits for it. The discard finds the buffer owned with no
+  // valid fill and is ignored, so the beat is taken once the buffer is
+  // released, no earlier than the second cycle after the access phase, and
+  // the fill ends valid and is searched.
+  task automatic abort_discard_owned();
+    bng_image next = meet_image(5700);
+    longint unsigned access;
+    longint unsigned first_taken;
+    abort_running(1, 5710);
+    env.cycles(AbortDelay);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_OWNED1, BufferOneBits & ~BNG_STATUS_FILL_DONE1);
+    access = env.pvif.cycle + 20;
+    fork
+      timed_write(BNG_REG_CTRL, abort_write(1), access);
+      abort_fill(1, next, access - 6, access + 2, first_taken);
+    join
+    bng_log::note($sformatf("abort_discard: first beat for owned buffer 1 taken %0d cycles after the access phase",
+                            int'(first_taken - access)));
+    if (first_taken < access + 2)
+      bng_log::error($sformatf("abort_discard: first beat for owned buffer 1 taken %0d cycles after the ABORT and DISCARD1 access phase",
+                               int'(first_taken - access)));
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BufferOneBits);
+    apb.expect_read(BNG_REG_FILL_LEN1, next.llr.size());
+    meet_wait("occasion stopped on buffer 1");
+    check_aborted(1);
+    abort_search(next, "occasion on the fill that waited");
+    bng_log::note("abort_discard: buffer 1 owned done");
+  endtask
+
+  // Scan build only. A search of 100 AL 1 positions ends with SCAN_LIMIT
+  // and holds buffer 1, and an occasion runs on buffer 0 when the write is
+  // made. The ABORT leaves the hold in place and the discard ends it, so
+  // OWNED1 reads set in the transfer directly after the write and clear in
+  // the one after, and a fill into buffer 1 is then taken and searched.
+  localparam int HeldPositions = 100;
+
+  task automatic abort_discard_held();
+    bng_scan_cfg cfg = new();
+    bng_image image;
+    bng_image next = meet_image(5800);
+    bng_fill request;
+    bng_scan_expect occ;
+    longint unsigned first_taken;
+    cfg.cce_llrs = MeetCceLlrs;
+    cfg.n_cce = HeldPositions;
+    cfg.sizes = '{12, 40, 100, 140};
+    cfg.al_mask = 'b00001;
+    cfg.size_mask = 'b0001;
+    image = new(cfg.n_cce * cfg.cce_llrs);
+    image.noise(rng, 20);
+    env.fill_wait(1, image, request);
+    sfw.go(cfg, 1, image, image.llr.size(), 1'b0, occ);
+    if ((occ.end_words[BNG_END_W_COUNTS] & (BNG_END_SCAN_LIMIT << BNG_END_FLAGS_SHIFT)) == 0)
+      $fatal(1, "abort_discard: the model does not end the occasion with SCAN_LIMIT");
+    meet_wait("occasion that ends with SCAN_LIMIT");
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_OWNED1 | BNG_STATUS_FILL_DONE1,
+                    BufferOneBits | BNG_STATUS_BUSY | BNG_STATUS_PENDING);
+
+    abort_running(0, 5810);
+    env.cycles(AbortDelay);
+    read_pair("ABORT and DISCARD1 with buffer 1 held", BNG_REG_CTRL, abort_write(1), BNG_REG_STATUS,
+              BNG_STATUS_OWNED1, BNG_STATUS_OWNED1, 0);
+    meet_wait("occasion stopped with buffer 1 held");
+    check_aborted(1);
+    abort_fill(1, next, env.pvif.cycle + 4, env.pvif.cycle + 12, first_taken);
+    env.cycles(4);
+    apb.expect_read(BNG_REG_STATUS, BNG_STATUS_VALID1 | BNG_STATUS_FILL_DONE1, BufferOneBits);
+    abort_search(next, "occasion on the fill after the hold");
+    bng_log::note("abort_discard: buffer 1 held after SCAN_LIMIT done");
+  endtask
+
+  // ==========================================================================
+  // Counter saturation
+  // ==========================================================================
+
+  // Each counter in turn is preset a little below 2^32 - 1 with the others
+  // cleared, and a mix of events that adds to every counter runs across the
+  // limit. The preset counter must read 2^32 - 1 and every other counter
+  // exactly its own events. CNT_SKIPPED is added once per end record, so its
+  // preset leaves less room than the cancelled GO adds in one step.
+  //
+  // Assertions are switched off while CNT_DECODES is preset. Verilator
+  // 5.052 evaluates the Saturates assertion of every counter from the first
+  // counter's register, so counters 1 to 5 report a failure while
+  // CNT_DECODES stands at 2^32 - 1, and $assertoff cannot name one scope.
+  localparam int unsigned CounterMax = 32'hFFFF_FFFF;
+
+  task automatic t_counter_saturate();
+    int margins[NumCounters] = '{1, 1, 2, 1, 1, 1};
+    string names[NumCounters] = '{"CNT_DECODES", "CNT_EARLY", "CNT_SKIPPED", "CNT_DETECTIONS", "CNT_DROPPED",
+                                  "CNT_ABANDONED"};
+    if (scan_build) begin
+      sfw.identify(1'b1);
+      sfw.setup_ring(RingBase, 64, 0);
+    end else begin
+      fw.identify();
+      fw.setup_ring(RingBase, 64, 0);
+    end
+
+    for (int counter = 0; counter < NumCounters; counter++) begin
+      int events[NumCounters];
+      int unsigned seen;
+      for (int k = 0; k < NumCounters; k++) apb.write(BNG_REG_CNT_DECODES + 4 * k, 0);
+      if (counter == 0) $assertoff;
+      preset_counter(counter, CounterMax - margins[counter]);
+      for (int k = 0; k < NumCounters; k++)
+        apb.expect_read(BNG_REG_CNT_DECODES + 4 * k, k == counter ? CounterMax - margins[counter] : 0);
+
+      saturate_events(1000 * counter, events);
+      if (events[counter] <= margins[counter])
+        $fatal(1, "counter_saturate: %0d events of %s, the test needs more than %0d", events[counter],
+               names[counter], margins[counter]);
+      for (int k = 0; k < NumCounters; k++) begin
+        int unsigned expected = k == counter ? CounterMax : events[k];
+        apb.read(BNG_REG_CNT_DECODES + 4 * k, seen);
+        if (seen != expected)
+          bng_log::error($sformatf("counter_saturate: %s preset to 2^32 - 1 - %0d, %s reads %08h after %0d events, expected %08h",
+                                   names[counter], margins[counter], names[k], seen, events[k], expected));
+      end
+
+      // Saturated and cleared
+      apb.write(BNG_REG_CNT_DECODES + 4 * counter, rng.next32());
+      apb.expect_read(BNG_REG_CNT_DECODES + 4 * counter, 0);
+      if (counter == 0) $asserton;
+      bng_log::note($sformatf("counter_saturate: %s from 2^32 - 1 - %0d through %0d events done", names[counter],
+                              margins[counter], events[counter]));
+    end
+  endtask
+
+  // The counter's register is written on falling edges while the block is
+  // idle, so no increment meets the preset
+  task automatic preset_counter(int counter, int unsigned value);
+    env.cycles(20);
+    preset_value = value;
+    preset_request = NumCounters'(1) << counter;
+    env.cycles(2);
+    preset_request = '0;
+    env.cycles(2);
+  endtask
+
+  // A full occasion, a cancelled GO behind a reuse occasion, unmarked beats
+  // and two cut fills. events gives each counter's increments in register
+  // order.
+  task automatic saturate_events(int seed, output int events[NumCounters]);
+    bng_image image;
+    bng_image cut = new(8 * 37);
+    bng_image whole = new(8 * 20);
+    bng_fill request;
+    foreach (events[k]) events[k] = 0;
+    if (scan_build) begin
+      bng_scan_cfg cfg = new();
+      bng_scan_expect occ;
+      bng_scan_expect waiting;
+      int unsigned order[$];
+      cfg.n_cce = 24;
+      cfg.sizes = '{40, 60, 100, 140};
+      cfg.al_mask = 'b11100;
+      cfg.size_mask = 'b0011;
+      cfg.order(order);
+      image = new(cfg.n_cce * cfg.cce_llrs);
+      image.noise(rng, 25);
+      for (int k = 0; k < 3; k++)
+        void'(image.place(bng_scan_cfg::pos_cce(order[5 * k]) * cfg.cce_llrs, cfg.a(order[5 * k]),
+                          cfg.e(order[5 * k]), 'h6100 + k, 6000 + seed + k, 0.0, JobNoiseless));
+      env.fill_wait(0, image, request);
+      sfw.go(cfg, 0, image, image.llr.size(), 1'b0, occ);
+      sfw.wait_closed(occasion_timeout);
+      events[0] += occ.predicted_decodes();
+      events[1] += occ.predicted_early();
+      events[2] += occ.predicted_skipped();
+      events[3] += occ.predicted_detections();
+      sfw.go(cfg, 1, image, image.llr.size(), 1'b0, waiting);
+      sfw.go(cfg, 0, image, image.llr.size(), 1'b1, occ);
+      waiting.cancel();
+      sfw.wait_closed(occasion_timeout);
+      events[0] += occ.predicted_decodes();
+      events[1] += occ.predicted_early();
+      events[2] += occ.predicted_skipped() + waiting.predicted_skipped();
+      events[3] += occ.predicted_detections();
+    end else begin
+      bng_occ_cfg cfg = new();
+      bng_expect occ;
+      bng_expect waiting;
+      cfg.n_cce = 32;
+      cfg.sizes = '{40, 60, 100, 140};
+      cfg.set_rnti(0, RntiUe);
+      cfg.set_rnti(2, 'h0BAD);
+      cfg.set_cand(0, 0, 3, 'b0011);
+      cfg.set_cand(1, 8, 3, 'b0100);
+      cfg.set_cand(2, 16, 2, 'b0001);
+      cfg.set_cand(3, 16, 2, 'b0011);
+      cfg.set_cand(4, 20, 1, 'b1000);
+      cfg.set_cand(5, 22, 0, 'b0001);
+      cfg.set_cand(6, 30, 2, 'b0001);
+      image = new(cfg.n_cce * cfg.cce_llrs);
+      image.noise(rng, 25);
+      image.place_cand(cfg, 0, 1, RntiUe, 6001 + seed);
+      image.place_cand(cfg, 2, 0, 'h0BAD, 6002 + seed);
+      env.fill_wait(0, image, request);
+      fw.go(cfg, 0, image, image.llr.size(), 1'b0, occ);
+      fw.wait_closed(occasion_timeout);
+      events[0] += occ.predicted_decodes();
+      events[1] += ue_early(occ);
+      events[3] += occ.predicted_detections();
+      fw.go(cfg, 1, image, image.llr.size(), 1'b0, waiting);
+      fw.go(cfg, 0, image, image.llr.size(), 1'b1, occ);
+      waiting.cancel();
+      fw.wait_closed(occasion_timeout);
+      events[0] += occ.predicted_decodes();
+      events[1] += ue_early(occ);
+      events[2] += ue_jobs(cfg);
+      events[3] += occ.predicted_detections();
+    end
+
+    // Stream events, the whole fill discarded after
+    cut.noise(rng, 31);
+    whole.noise(rng, 31);
+    request = env.fill(1, cut, FILL_NO_MARKER);
+    env.wait_fill(request, 20000, "unmarked beats");
+    request = env.fill(0, cut, FILL_CUT, 11);
+    request = env.fill(0, cut, FILL_CUT, 5);
+    env.fill_wait(0, whole, request);
+    env.cycles(10);
+    events[4] += 37;
+    events[5] += 2;
+    apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
   endtask
 
 endclass

@@ -116,6 +116,41 @@ module bng_top_tb #(
   end
 
   // ==========================================================================
+  // Internal probes
+  // ==========================================================================
+
+`ifndef BNG_GLS
+  // Results that enter the DMA. Both cores completing in one cycle shows as
+  // both result valids rising together, which no port shows.
+  logic [1:0] result_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= '0;
+    end else begin
+      for (int core = 0; core < 2; core++)
+        if (dut.result_valid[core] && !result_valid_q[core]) result_rise[core] = pif.cycle;
+      if (dut.result_valid == 2'b11 && result_valid_q == 2'b00 && dut.result[0].detected &&
+          dut.result[1].detected) begin
+        both_detect_count++;
+        both_detect_cycle = pif.cycle;
+      end
+      result_valid_q <= dut.result_valid;
+    end
+  end
+
+  // Counter preset. Saturation needs 2^32 events, so a test writes a
+  // counter's register (value_q of bng_regs) near its limit on a falling
+  // edge and lets the block count on from there. This is the only internal
+  // register the testbench writes.
+  for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_preset
+    always @(negedge clk) begin
+      if (preset_request[counter]) dut.u_regs.gen_counter[counter].value_q <= preset_value;
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 

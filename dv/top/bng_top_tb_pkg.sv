@@ -28,6 +28,16 @@ package bng_top_tb_pkg;
 
   typedef bit [15:0][31:0] record_t;
 
+  // Probes driven by the testbench module. The cores' results are sampled
+  // at bng_top, and a counter preset is forced into the register block.
+  localparam int NumCounters = 6;
+
+  int unsigned     both_detect_count;
+  longint unsigned both_detect_cycle;
+  longint unsigned result_rise[2];
+  bit [NumCounters-1:0] preset_request;
+  bit [31:0]       preset_value;
+
   `include "bng_log.svh"
   `include "bng_stream_source.svh"
   `include "bng_apb_host.svh"

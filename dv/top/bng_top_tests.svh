@@ -153,6 +153,7 @@ class bng_top_tests;
       "abort_at_start":  t_abort_at_start();
       "first_beat_start": t_first_beat_start();
       "go_at_start":     t_go_at_start();
+      "both_finish":     t_both_finish();
       default:           $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -1965,6 +1966,62 @@ class bng_top_tests;
                                edge_at));
     bng_log::note($sformatf("go_at_start: the pending GO starts with TLAST up to %0d cycles after the GO access phase and is cancelled from %0d",
                             edge_at - 1, edge_at));
+  endtask
+
+  // ==========================================================================
+  // Both cores completing in one cycle
+  // ==========================================================================
+
+  // Two AL 4 candidates at E = 512, one job each and both detected. Core 0
+  // takes candidate 0 and core 1 candidate 1, whose rate recovery follows
+  // the first, so a smaller payload on candidate 1 lets both decodes end in
+  // one cycle. Each pair below does so. When both results rise together the
+  // ring must hold core 0's record and then core 1's, and at least one
+  // occasion must reach that case. +BOTH_SWEEP=<first payload> replaces the
+  // pairs with every second payload from 12 to 140, and the log gives the
+  // cycles between the two results of each.
+  task automatic t_both_finish();
+    int first[$] = '{140, 139, 120};
+    int second[$] = '{95, 94, 61};
+    int sweep = plusarg_int("BOTH_SWEEP", 0);
+    int together = 0;
+    setup();
+    if (sweep != 0) begin
+      first.delete();
+      second.delete();
+      for (int a = A_MIN; a <= A_MAX; a++) begin
+        first.push_back(sweep);
+        second.push_back(a);
+      end
+    end
+
+    foreach (first[k]) begin
+      bng_occ_cfg cfg = cfg_base(8, 128);
+      bng_image image;
+      bng_expect occ;
+      int unsigned count = both_detect_count;
+      cfg.sizes = '{first[k], second[k], 40, 140};
+      cfg.set_cand(0, 0, 2, 'b0001);
+      cfg.set_cand(1, 4, 2, 'b0010);
+      image = image_noise(cfg);
+      image.place_cand(cfg, 0, 0, RntiUe, 790 + k);
+      image.place_cand(cfg, 1, 1, RntiUe, 890 + k);
+      occasion(cfg, image, 0, occ);
+      expect_detections(occ, 2);
+      bng_log::note($sformatf("both_finish: A = %0d on core 0 and %0d on core 1, core 1 result %0d cycles after core 0",
+                              first[k], second[k], int'(result_rise[1]) - int'(result_rise[0])));
+      if (both_detect_count == count) continue;
+      together++;
+      if (both_detect_count != count + 1 || occ.seen_core.size() != 2 || occ.seen_core[0] != 0 ||
+          occ.seen_core[1] != 1)
+        bng_log::error($sformatf("both_finish: both cores completed detections in cycle %0d, and the ring holds records from cores %p",
+                                 both_detect_cycle, occ.seen_core));
+    end
+
+    if (together == 0)
+      bng_log::error($sformatf("both_finish: no occasion of %0d ended both detecting decodes in one cycle", first.size()));
+    bng_log::note($sformatf("both_finish: %0d of %0d occasions ended both detecting decodes in one cycle", together,
+                            first.size()));
   endtask
 
 endclass

@@ -18,7 +18,7 @@ TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated
              reset_fill reset_halt reset_decode reset_first short_fill fill_stall \
              reuse_rr_fill go_full cut_fill overflow no_marker registers two_cores \
              merge_levels new_both_busy ring_both reset_both reset_both_halt latency \
-             neg_margin abort_at_start first_beat_start go_at_start
+             neg_margin abort_at_start first_beat_start go_at_start both_finish
 
 # The random occasion test of each build also runs on these fixed seeds
 TOP_RANDOM_SEEDS := 1 2 3 4 5 6 8 9 10 11 17 21
@@ -29,7 +29,7 @@ TOP_RUNS          = $(TOP_TESTS) $(addprefix $(TOP_RANDOM_TEST)@,$(TOP_RANDOM_SE
 # them with its own tests in place of the ue occasion tests
 TOP_REG_TESTS  := reg_header reg_errors counters counter_clear irq_clear ring_race ctrl_race halt_pressure \
                   go_race ctrl_read reset_apb ring_resize discard_fill go_handoff \
-                  reg_access fill_status go_discard discard_owned
+                  reg_access fill_status go_discard discard_owned abort_discard counter_saturate
 TOP_SCAN_TESTS := scan_rnti scan_threshold scan_limit scan_noise scan_new_occasion scan_reset \
                   scan_reset_first scan_reset_held
 ifeq ($(VARIANT),scan)

@@ -222,11 +222,10 @@ weakness found by a test or by reasoning.
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | The proof of the ue enumerator's contract assumes two scheduler rules (StartWhenIdle, IssueHeld) that are asserted in simulation but not proved, and the scheduler with the real enumerator does not close by k-induction or PDR. The scan enumerator's contract and the four whole-set checks of the selection network are checked in simulation only (Bingen-SCL Test Plan, section 6.5). |
 | Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation. ReadKeepsOwned, RankCounted, SaturatingSum and FollowedLeavesInOrder fail on planted faults in simulation (`make mutants`, Bingen-SCL Test Plan, section 6.4), but the concurrent forms of the other properties have not been shown to fail. |
-| Untested concurrent request | A first beat in the cycle an occasion releases its buffer has no top-level test, because no port shows that release. The ownership proof covers it. A first beat against a DISCARDn that clears a valid flag is tested in fill_status. ABORT and DISCARDn in one CTRL write (Bingen-SCL Interface, section 3) have no test of their own.
+| Untested concurrent request | A first beat in the cycle an occasion releases its buffer has no top-level test, because no port shows that release. The ownership proof covers it. A first beat against a DISCARDn that clears a valid flag is tested in fill_status. |
 | Job hand-off not visible | No port shows when a job is handed to rate recovery, so ctrl_race and go_handoff check each ABORT or GO trial against its own skipped jobs and decode count. Cover point GoStartAtHandoff shows that a GO acted in the cycle of a hand-off, but which job that was is not checked. |
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
-| Two cores completing in one cycle | Core 0's record must be queued first. The assertion CoreZeroQueuedFirst in bng_dma checks it in every simulation, and cover point BothDetectCore0First is reached in ring_both, but no test makes two detecting decodes end in the same cycle. |
-| Counter saturation | Saturation needs 2^32 increments and is not reached in simulation. The assertion Saturates in bng_regs states the rule, but no simulation reaches its condition. |
+| Two cores completing in one cycle | both_finish makes two detecting decodes end in the same cycle in the ue build and checks the ring order. The scan build has no such test, and the case is found from the core result valids inside bng_top, because no port shows it. |
 | House style not applied everywhere | Enums and structs declared inside units, registers driving ports named _o and literal widths were left while those units were being laid out (Bingen-SCL Design Review, section 7), and have since been changed. A struct is still declared inside bng_sc_order. The front-end units (bng_sched with its enumerators and end queue, bng_ratrec with bng_ratrec_code, and bng_regs) were proved equal to their logic at commit 4ee7635 outside the tree, so the layouts of bng_sched and bng_regs made from the earlier RTL stand. Yosys's equiv_make, equiv_induct and equiv_simple proved the synthesized bng_regs in both builds, bng_ratrec_code, bng_sched_scan, bng_sched_endq, and bng_ratrec with its sub-units cut out as ports. eqy proved bng_sched_enum, and bng_sched in both builds with its enumerator and end queue cut out the same way. The renames removed the lines of mutants M19 and M22, and M42, drawn in place of M22, is open because the check it changes is redundant in every reachable state (Bingen-SCL Test Plan, section 7). |
 | CRC queue depth | `make formal` proves that the walk keeps every leaf two cycles further from the previous one than bng_crc_queue requires (crc_walk), and that at the walk's spacing at most 3 of the 6 queue entries are used, by leaves of at most 5 of the 6 bits an entry holds (crc_queue). The queue proof assumes the bound on visits per leaf of the constant interleaver table, which is asserted in every simulation but not proved, and it shows depth and width only, not order or completeness (Bingen-SCL Test Plan, section 6.5). |
