@@ -66,7 +66,7 @@ class bng_top_reg_tests;
       "irq_clear", "ring_race", "ctrl_race", "halt_pressure", "go_race", "ctrl_read": return 1'b1;
       "reset_apb", "ring_resize", "discard_fill", "go_handoff":                        return 1'b1;
       "reg_access", "fill_status", "go_discard", "discard_owned":                      return 1'b1;
-      "abort_discard", "counter_saturate":                                           return 1'b1;
+      "abort_discard", "counter_saturate":                                             return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
