@@ -3951,7 +3951,7 @@ class bng_top_reg_tests;
         timed_write(BNG_REG_CTRL, abort_write(1), access);
         timed_beat(access - 4, 1'b1, 1'b1, 1'b1, taken);
       join
-      if (taken != access + DiscardTaken)
+      if (taken != access + longint'(DiscardTaken))
         bng_log::error($sformatf("abort_discard: first beat held by VALID1 taken %0d cycles after the ABORT and DISCARD1 access phase, expected %0d",
                                  int'(taken - access), DiscardTaken));
       env.cycles(4);

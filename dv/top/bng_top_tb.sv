@@ -129,11 +129,11 @@ module bng_top_tb #(
       result_valid_q <= '0;
     end else begin
       for (int core = 0; core < 2; core++)
-        if (dut.result_valid[core] && !result_valid_q[core]) result_rise[core] = pif.cycle;
+        if (dut.result_valid[core] && !result_valid_q[core]) result_rise[core] <= pif.cycle;
       if (dut.result_valid == 2'b11 && result_valid_q == 2'b00 && dut.result[0].detected &&
           dut.result[1].detected) begin
-        both_detect_count++;
-        both_detect_cycle = pif.cycle;
+        both_detect_count <= both_detect_count + 1;
+        both_detect_cycle <= pif.cycle;
       end
       result_valid_q <= dut.result_valid;
     end
