@@ -317,19 +317,21 @@ counter_saturate    each counter in turn written 1 below 2^32 - 1 (2 below for
                     exactly its events from the model, and a clearing write
                     must leave 0. The testbench writes the counter's register
                     (value_q in bng_regs) through a hierarchical reference,
-                    which is the only internal register it writes. Assertions
-                    are off while CNT_DECODES is written, because Verilator
-                    5.052 evaluates the Saturates assertion of every counter
-                    from the first counter's register
+                    which is the only internal register it writes
 ==================  ===========================================================
 
 Counter saturation at 2^32 - 1 is not reached from the ports in
 simulation, because the fastest increment (one dropped beat a cycle) needs
 2^32 cycles. counter_saturate therefore starts each counter just below the
-limit. In Verilator 5.052 the assertion Saturates in bng_regs follows the
-register of CNT_DECODES in every counter. Counters 1 to 5 report a failure
-while CNT_DECODES stands at 2^32 - 1, and none while they stand there
-themselves, so the register reads of counter_saturate are the check.
+limit. Verilator 5.052 gives every instance of a generate loop the sampled
+history of the first instance in a property with |=> or $past on a signal
+declared inside the loop, which made the assertion Saturates of bng_regs
+follow CNT_DECODES in every counter. Saturates and NeverWraps therefore
+compare with a register of the previous value, within one cycle, and hold in
+counter_saturate for every counter. No other assertion in rtl/ or dv/ has a
+|=> or $past on a signal declared inside a generate loop (found by reading
+every such property). The preset write makes Verilator report value_q as
+written by two processes (MULTIDRIVEN, a warning).
 
 Each sweep of counter_clear, irq_clear and ring_race checks one rule against
 the read timing of Bingen-SCL Interface (section 2). A read returns the

@@ -574,10 +574,11 @@ module bng_regs
 
     assign counter[i] = value_q;
 
-    // Saturation is out of reach in simulation, so these carry its check
-    `BNG_ASSERT(Saturates, (value_q == '1 && !clear) |=> value_q == '1)
-
 `ifdef BNG_ASSERT_ON
+    // Checks against the previous value held here
+    // Verilator 5.052 gives every instance of this loop the sampled history
+    // of the first counter in a |=> or $past property, so the history is kept
+    // in registers and the properties compare within one cycle.
     logic [COUNTER_W-1:0] previous_q;
     logic                 cleared_q;
 
@@ -591,6 +592,7 @@ module bng_regs
       end
     end
 
+    `BNG_ASSERT(Saturates, (previous_q == '1 && !cleared_q) |-> value_q == '1)
     `BNG_ASSERT(NeverWraps, cleared_q || value_q >= previous_q)
 `endif
   end

@@ -4082,11 +4082,6 @@ class bng_top_reg_tests;
   // limit. The preset counter must read 2^32 - 1 and every other counter
   // exactly its own events. CNT_SKIPPED is added once per end record, so its
   // preset leaves less room than the cancelled GO adds in one step.
-  //
-  // Assertions are switched off while CNT_DECODES is preset. Verilator
-  // 5.052 evaluates the Saturates assertion of every counter from the first
-  // counter's register, so counters 1 to 5 report a failure while
-  // CNT_DECODES stands at 2^32 - 1, and $assertoff cannot name one scope.
   localparam int unsigned CounterMax = 32'hFFFF_FFFF;
 
   task automatic t_counter_saturate();
@@ -4105,7 +4100,6 @@ class bng_top_reg_tests;
       int events[NumCounters];
       int unsigned seen;
       for (int k = 0; k < NumCounters; k++) apb.write(BNG_REG_CNT_DECODES + 4 * k, 0);
-      if (counter == 0) $assertoff;
       preset_counter(counter, CounterMax - margins[counter]);
       for (int k = 0; k < NumCounters; k++)
         apb.expect_read(BNG_REG_CNT_DECODES + 4 * k, k == counter ? CounterMax - margins[counter] : 0);
@@ -4125,7 +4119,6 @@ class bng_top_reg_tests;
       // Saturated and cleared
       apb.write(BNG_REG_CNT_DECODES + 4 * counter, rng.next32());
       apb.expect_read(BNG_REG_CNT_DECODES + 4 * counter, 0);
-      if (counter == 0) $asserton;
       bng_log::note($sformatf("counter_saturate: %s from 2^32 - 1 - %0d through %0d events done", names[counter],
                               margins[counter], events[counter]));
     end
