@@ -575,10 +575,10 @@ module bng_regs
     assign counter[i] = value_q;
 
 `ifdef BNG_ASSERT_ON
-    // Checks against the previous value held here
-    // Verilator 5.052 gives every instance of this loop the sampled history
-    // of the first counter in a |=> or $past property, so the history is kept
-    // in registers and the properties compare within one cycle.
+    // Checks against the previous value
+    // The history is kept in registers and compared within one cycle,
+    // because in a |=> or $past property Verilator 5.052 gives every
+    // instance of this loop the sampled history of the first counter.
     logic [COUNTER_W-1:0] previous_q;
     logic                 cleared_q;
 
