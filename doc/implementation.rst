@@ -657,8 +657,8 @@ corners                     WC and BC, the flow's graph built from the WC
 floorplan                   40 percent core utilization, aspect ratio 1,
                             and less for the units with the most ports
 placement density           the placer's lower bound plus 0.2
-pins                        M4 and M6 horizontal, M5 and M7 vertical, one
-                            track apart
+pins                        M4 and M6 horizontal, M5 and M7 vertical, two
+                            tracks apart, one for the units below
 macros                      fakeram7_2048x39 in bng_ingress, 2 um halo
 reset                       BNG_RESET_BUFFERED, recovery and removal timed
 sign-off timing             syn/pnr_corners.tcl, one session per corner
@@ -671,7 +671,10 @@ has 3,112 port bits and, at 40 percent utilization, a die perimeter with
 pins use every track of two layer pairs. At that density, 19 pins per micron
 of perimeter, the detailed router still had seven violations in bng_sc_ctrl
 after eight iterations. The units in the table below therefore get a lower
-utilization, chosen for about ten pins per micron.
+utilization, chosen for about ten pins per micron, and keep their pins one
+track apart. Every other unit has its pins two tracks apart, because at one
+track the router left two M5 spacing violations between clk_i and its
+neighbouring pins in bng_dma (section 4.2).
 
 ================  ==========  ===========  ===========
 Unit              Port bits   Area (um2)   Utilization
@@ -803,8 +806,8 @@ bng_ingress       WC      1,736   13,834  40.4  +257.3  0       +56.7   n/a   0 
 bng_ingress       BC      1,736   13,834  40.4  +402.2  0       +25.0   n/a   0     0
 bng_regs          WC      10,102  1,218   46.1  +141.8  0       +62.2   n/a   0     0
 bng_regs          BC      10,102  1,218   46.1  +349.8  0       +39.5   n/a   0     0
-bng_dma           WC      8,909   1,230   43.7  -322.2  -340.1  +46.1   n/a   0     0
-bng_dma           BC      8,909   1,230   43.7  +124.2  0       +37.0   n/a   0     0
+bng_dma           WC      9,687   1,294   43.8  +123.5  0       +52.0   0     0     0
+bng_dma           BC      9,687   1,294   43.8  +339.3  0       +38.4   0     0     0
 bng_rntirec       WC      646     61      36.9  +8.1    0       +112.3  0     0     0
 bng_rntirec       BC      646     61      36.9  +237.9  0       +105.9  0     0     0
 bng_sched         WC      29,016  3,962   41.8  +209.4  0       +35.9   0     0     0
@@ -813,29 +816,35 @@ bng_sched         BC      29,016  3,962   41.8  +376.1  0       +24.0   0     0 
 
 The bng_sched rows come from make pnr UNIT=bng_sched on commit 58fb589, with
 its sign-off run again by the make pnr-signoff of this tree. The RTL of
-bng_sched has changed since only by the reset of three flops of the scan
-build, and its ue logic was proved unchanged with Yosys's equiv passes. The
-other rows are older. The bng_ingress and bng_regs rows were first
-given with commit 4587b7b, bng_dma with 59a0d34 and bng_rntirec with e39bd81,
-each from a layout of the tree of that time. The bng_ingress, bng_regs and
-bng_dma rows were taken before sign-off moved to one session per corner
-(section 4.1), from the flow's own report with both corners in one session,
-so their BC figures leave out the condition-free FF arcs. They also predate
-the count of unrouted nets, which is why Open is not given for them. The
-flow's routing step stops on an unrouted net, so none of these layouts
-finished with one. The sign-off of the bng_rntirec layout was run again with
+bng_sched has changed since by the reset of three flops of the scan build and
+by renamed types and registers, and its logic was proved unchanged with
+Yosys's equiv passes and eqy. The bng_dma rows come from make pnr
+UNIT=bng_dma on commit 3f37a34. The bng_ingress and bng_regs rows are older,
+first given with commit 4587b7b, and bng_rntirec with e39bd81, each from a
+layout of the tree of that time. The bng_ingress and bng_regs rows were taken
+before sign-off moved to one session per corner (section 4.1), from the
+flow's own report with both corners in one session, so their BC figures
+leave out the condition-free FF arcs. They also predate the count of
+unrouted nets, which is why Open is not given for them. The flow's routing
+step stops on an unrouted net, so none of these layouts finished with one. The sign-off of the bng_rntirec layout was run again with
 the make pnr-signoff of this tree, which gave the same slacks and no
 unrouted net. bng_rntirec is a unit of the scan build, laid out with make pnr
 VARIANT=scan.
 
-bng_dma missed setup at WC on the path from ring_rd_i through the unread
-count and the watermark compare to watermark_o, a path from an input to an
-output that has 20 percent of the period inside the unit. The watermark level
-has since been registered in bng_dma, which delays IRQ_STATUS.WATERMARK and
-the interrupt by one cycle. The bng_dma rows above are from the layout before
-that change, and the unit has not been laid out again. make synth TOP=bng_dma
-gives +768.3 ps on the path from ring_rd_i into the new register and +134.0 ps
-for the unit (section 3.4).
+An earlier layout of bng_dma missed setup at WC by 322.2 ps on the path from
+ring_rd_i through the unread count and the watermark compare to watermark_o,
+a path from an input to an output that has 20 percent of the period inside
+the unit. The watermark level has since been registered in bng_dma, which
+delays IRQ_STATUS.WATERMARK and the interrupt by one cycle, and the rows above
+are from the layout after that change. Its worst setup path at WC now runs
+from end_valid_i to end_ready_o, and its worst hold path at BC is a flop of
+the AXI write data that feeds back to itself. The layout took 48 minutes with
+a peak of 3.9 GB. A first layout of the same RTL, with the pins one track
+apart, met timing (+138.1 ps WC setup, +38.3 ps BC hold) but left two M5
+spacing violations between the clk_i pin and its neighbours after 64
+iterations of the detailed router. syn/config.mk has since placed the pins of
+every unit two tracks apart, except the three units whose pins need every
+track (section 4.1).
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
 layout took 62 minutes on a loaded machine, 52 of them in detailed routing,
