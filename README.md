@@ -215,10 +215,9 @@ weakness found by a test or by reasoning.
 |------|--------|
 | Layout not finished | Layout runs unit by unit (Bingen-SCL Implementation, section 4). bng_sched, bng_ingress, bng_regs and bng_rntirec meet timing at both corners. bng_ratrec's detailed routing was stopped by the kernel for lack of memory while bng_sched routed beside it (about 9 GB each), and was started again alone late in this work. bng_dma has not been laid out since its fix, and bng_crc, bng_sc_ctrl, bng_sc_lane_copy, bng_sc_lane_fg, bng_list_sort, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because a layout takes one to three hours here and at most two fit in memory. bng_psum (72,855 cells) is above the size that lays out here and has no sub-units. Paths between units are timed only in `make synth`. |
 | bng_sc_lane_fg alone | The crossbar and f/g elements of a lane have no flop, so laid out alone every path runs from an input to an output with 20 percent of the period, and `make synth TOP=bng_sc_lane_fg` misses by 562.2 ps. A node step must finish in one cycle, so no register can be added. Inside the block the same paths pass with +602.6 ps into the stage copies (`make synth`), so the unit-alone layout will miss WC setup without showing a fault of the block. |
-| bng_dma layout is of the old RTL | The layout missed WC setup by 322.2 ps from ring_rd_i through the unread count to watermark_o. The level is now registered, which delays IRQ_STATUS.WATERMARK and irq_o by one cycle, and `make synth TOP=bng_dma` gives +134.0 ps, but the unit has not been laid out again. |
-| Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress, bng_regs and bng_dma figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
+| Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress and bng_regs figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
-| Accuracy runs predate the channel buffer split | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed only by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, and `make eqy-chanbuf` proves 25 of its 26 partitions equal. The partition of the node labels and the labeler timed out in eqy and was proved outside it with equiv_simple and equiv_induct of Yosys, which the target does not run. |
+| Accuracy runs predate later core changes | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, by the leaf taking its sum and first-round deltas from registers of bng_sc_reduce and bng_sc_order, and by renamed types and registers. `make eqy-chanbuf` proves 25 of the split's 26 partitions equal, and the partition of the node labels and the labeler, which timed out in eqy, was proved outside it with equiv_simple and equiv_induct of Yosys. The leaf change keeps every decode cycle (`make core-cycles`), and the renames were proved equal outside the tree. Every decode of `make test` is still compared bit for bit with the fixed-point model, but the accuracy runs themselves were not repeated, because they take about two and a half hours of the whole machine. |
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | No proof joins the scheduler with either enumerator. The two are proved apart, the scheduler's rules under each enumerator's contract and the contract under the rules, and the pair is sound by the argument of Bingen-SCL Test Plan, section 6.3. The ownership proofs assume what the register file, rate recovery, the cores and the stream source guarantee, and the four whole-set checks of the selection network are checked in simulation only (section 6.5). |
 | Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation. ReadKeepsOwned, RankCounted, SaturatingSum and FollowedLeavesInOrder fail on planted faults in simulation (`make mutants`, Bingen-SCL Test Plan, section 6.4), but the concurrent forms of the other properties have not been shown to fail. |
@@ -227,5 +226,7 @@ weakness found by a test or by reasoning.
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in one cycle | both_finish makes two detecting decodes end in the same cycle in the ue build and checks the ring order. The scan build has no such test, and the case is found from the core result valids inside bng_top, because no port shows it. |
-| House style not applied everywhere | Enums and structs declared inside units, registers driving ports named _o and literal widths were left while those units were being laid out (Bingen-SCL Design Review, section 7), and have since been changed. A struct is still declared inside bng_sc_order. The front-end units (bng_sched with its enumerators and end queue, bng_ratrec with bng_ratrec_code, and bng_regs) were proved equal to their logic at commit 4ee7635 outside the tree, so the layouts of bng_sched and bng_regs made from the earlier RTL stand. Yosys's equiv_make, equiv_induct and equiv_simple proved the synthesized bng_regs in both builds, bng_ratrec_code, bng_sched_scan, bng_sched_endq, and bng_ratrec with its sub-units cut out as ports. eqy proved bng_sched_enum, and bng_sched in both builds with its enumerator and end queue cut out the same way. The renames removed the lines of mutants M19 and M22, and M42, drawn in place of M22, is open because the check it changes is redundant in every reachable state (Bingen-SCL Test Plan, section 7). |
+| House style not applied everywhere | bng_sc_order still declares its entry struct inside the module, and bng_crc_paths indexes the 16 RNTI bits with a literal width. The other enums, structs, registered _o outputs and literal widths that the release review found were changed (Bingen-SCL Design Review, section 7). Those changes were proved equal to the earlier logic outside the tree, with Yosys's equiv passes and eqy per unit (bng_sched in both builds with its enumerators and end queue, bng_ratrec with bng_ratrec_code, bng_regs, bng_sc_ctrl, bng_sc_label, bng_list, bng_chanbuf, bng_crc and bng_crc_queue), which lets the layouts of bng_sched and bng_regs made from the earlier RTL stand. No make target repeats these proofs. |
+| Mutant M42 open | M42 changes a check in bng_sched_scan that is redundant in every reachable state, so no test can catch it, and eqy cannot prove a fault equivalent that needs the reachable states. It is reported as open by `make mutants` without failing the run (Bingen-SCL Test Plan, section 7). |
+| Counter preset in every top-level build | counter_saturate writes a counter register of bng_regs through a hierarchical reference, so every top-level build carries that write, and Verilator reports the register as written by two processes (MULTIDRIVEN, a warning). The RTL is unchanged, but the compiled model is not the one without the write. |
 | CRC queue depth | `make formal` proves that the walk keeps every leaf two cycles further from the previous one than bng_crc_queue requires (crc_walk), and that at the walk's spacing at most 3 of the 6 queue entries are used, by leaves of at most 5 of the 6 bits an entry holds (crc_queue). The queue proof assumes the bound on visits per leaf of the constant interleaver table, which is asserted in every simulation but not proved, and it shows depth and width only, not order or completeness (Bingen-SCL Test Plan, section 6.5). |
