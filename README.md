@@ -179,7 +179,7 @@ The table below gives the other figures measured in this tree.
 | bng_sched laid out, commit 58fb589 | WC setup +209.4 ps, BC setup +376.1 ps, hold +35.9 / +24.0 ps at WC / BC, 29,016 cells, 41.8% utilization, 0 unrouted nets, 0 DRC, 0 antenna, each corner timed in its own session | `make pnr UNIT=bng_sched` |
 | bng_dma laid out, before its watermark level was registered | WC setup -322.2 ps (TNS -340.1 ps), BC setup +124.2 ps, hold +46.1 / +37.0 ps at WC / BC, 8,909 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_dma` |
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
-| planted faults against the proofs | 32 of 32 caught, and the 2 added since for the leaf's request register caught when run alone | `make formal-faults` |
+| planted faults against the proofs | 47 of 47 caught, two run side by side in about ten minutes on a loaded machine. The 8 simulation rows of the same table run in `make mutants` | `make formal-faults` |
 | whole ue netlist of commit 58fb589 leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
 | CI on a clean clone with an empty HOME | PASS in 34.6 minutes (2,078 s) on 8 processors at commit bfa280a, while a layout of three threads ran beside it, against an aim of 30 minutes. The time on 2 processors was not measured (limit 90 minutes). | `.ci/run` |
 
