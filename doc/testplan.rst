@@ -871,8 +871,10 @@ a reset in mid-operation.
 make formal runs the proofs below, FORMAL_JOBS of them side by side (half the
 processors by default), each limited to FORMAL_TIMEOUT (240 s). The lemma
 tasks of list_sort have one and a half times that limit, because they are the
-longest runs and take about two minutes each on a loaded machine, and
-ratrec_combine has twice that limit for its fault runs. make formal prints one
+longest runs and take about two minutes each on a loaded machine.
+ratrec_combine has twice that limit for its fault runs, and the sc_leaf and
+crc_walk tasks have twice that limit, because sc_leaf/prove ran past 240 s in
+a CI run beside three layouts after taking 102 s beside one. make formal prints one
 line per proof with its result, engine and whether it is bounded (with its
 depth) or unbounded, and a last line with the wall time. A failed, timed-out,
 erroring or undecided proof fails the target. An unbounded proof holds in

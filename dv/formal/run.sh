@@ -41,7 +41,10 @@ seed=${FORMAL_SEED:-7}
 # are the longest runs, about two minutes each on a loaded machine, and get
 # some room above the common limit. A fault run of ratrec_combine unrolls the
 # full-size unit for ten cycles and took over four minutes on a loaded machine.
-declare -A long_limit=([ratrec_combine]=$((limit * 2)))
+# The leaf and walk proofs took about 100 s in a CI run beside one layout and
+# 200 s to over 240 s beside three.
+declare -A long_limit=([ratrec_combine]=$((limit * 2)) [sc_leaf/prove]=$((limit * 2)) [sc_leaf/cover]=$((limit * 2))
+                       [crc_walk/prove]=$((limit * 2)) [crc_walk/cover]=$((limit * 2)))
 for i in $(seq 0 15); do long_limit[list_sort/l$i]=$((limit * 3 / 2)); done
 
 # Base-case depths above FORMAL_FAULT_DEPTH. A fault in the CRC queue shows
