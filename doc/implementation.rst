@@ -869,13 +869,15 @@ enumerator to the drain register (drain_invalid_q).
 4.3 Layouts in Progress
 -----------------------
 
-make pnr UNIT=bng_sched and make pnr UNIT=bng_ratrec were started together on
-commit 58fb589aa2dc986d0e52dcd2bde55e724636afa7, with NUM_CORES=3 each. The
-bng_sched layout finished (section 4.2). bng_ratrec has no finished layout,
-so it has no sign-off figure. The table below
-gives the time each took to reach a step and the figures of the flow's
-global-route report (5_global_route.rpt), which times both corners in one
-session with parasitics estimated from the global routes.
+bng_ratrec has no finished layout, so it has no sign-off figure. make pnr
+UNIT=bng_ratrec was started on commit 58fb589 beside the bng_sched layout,
+whose figures are in section 4.2, and its global routes were kept each time
+the run was stopped. The RTL of bng_ratrec has since changed by one
+assertion and by renamed types and registers, which were proved equal to the
+earlier logic (README, known issues). The table below gives the time each
+layout took to reach a step and the figures of the flow's global-route
+report (5_global_route.rpt), which times both corners in one session with
+parasitics estimated from the global routes.
 
 ==========================  ===========  ===========
 Figure                      bng_sched    bng_ratrec
@@ -886,57 +888,52 @@ placement and clock tree    16 min       28 min
 global routing              27 min       45 min
 setup slack, global routes  +203.6 ps    +661.8 ps
 hold slack, global routes   +29.2 ps     +31.7 ps
-first detailed routing      57 min,      stopped at
-iteration                   8,356        20 percent
-                            violations
-peak memory, detailed       8.9 GB       9.2 GB
-routing                     (iteration   (stopped)
-                            0)
-state when written          finished     detailed
-                                         routing,
-                                         continued
-                                         alone
+first detailed routing      57 min,      1 h 55 min,
+iteration                   8,356        14,113
+                            violations   violations
+peak memory, detailed       8.9 GB       14.1 GB
+routing                     (iteration   (iteration
+                            0)           0)
+state when written          finished     stopped in
+                                         iteration 1
 ==========================  ===========  ===========
 
-The detailed router of bng_ratrec was killed by the kernel when the machine
-ran out of memory, with 9.2 GB in use at 20 percent of its first iteration
-and the router of bng_sched beside it at 9.0 GB. Its out-of-memory score had
-been raised shortly before, so that the kernel would stop it rather than
-bng_sched, which was further ahead. Detailed routing takes
-about 18 GB for 60,000 cells on ASAP7, so bng_ratrec, which has 46,737 cells
-after the flow's synthesis against 39,257 in make synth, must be laid out
-with no other layout beside it. Its global routes were kept, and make pnr
-UNIT=bng_ratrec was started again alone once bng_sched had finished, and
-continued from detailed routing.
+The detailed router of bng_ratrec was stopped three times. The first run was
+killed by the kernel when the machine ran out of memory, at 20 percent of its
+first iteration with 9.2 GB in use and the router of bng_sched beside it at
+9.0 GB. The second, alone with three threads, was stopped in its second
+iteration so that a CI run would not share the memory. The third, with four
+threads beside smaller layouts and simulations (a load of about 20 on eight
+processors), finished its first iteration in 1 hour 55 minutes with 14,113
+violations and a peak of 14.1 GB, and was at 10 percent of its second
+iteration with 17,259 violations when it was stopped, so that the memory
+could go to the smaller units of this section. On the bng_sched run, the
+later iterations took about 1.4 times the first, so the detailed routing of
+bng_ratrec needs about 4.5 hours on a loaded machine, and must start with no
+other layout beside it.
 
 In bng_ratrec, which has no input-to-output path, the worst setup path after
 global routing runs from the combining word pointer (cb_word_q) into the
 combining buffer, and the worst hold path between two batch registers of the
 frozen-set builder.
 
-The units below have not been laid out on this tree. They are laid out with
-make pnr in the order given, at most two at a time with NUM_CORES=3 each, and
-bng_ratrec, bng_chanbuf_llr and bng_chanbuf_setup with no other layout beside
-them. None of them was started. When bng_ratrec stopped, less than 40 minutes
-were left for these runs, and the shortest layouts of section 4.2 took about
-an hour. The cell counts are those of make synth, alone where the unit was
-run alone.
+make pnr UNIT=bng_sc_ctrl was started on commit 10950ad and stopped in its
+first detailed routing iteration at 4.3 GB, to leave memory for a CI run.
+
+The units below have not been laid out on this tree. The cell counts are
+those of make synth, alone where the unit was run alone.
 
 =================  =======  ================================================
 Unit               Cells    State
 =================  =======  ================================================
-bng_dma            11,914   not run since the watermark level was registered
+bng_ratrec         39,233   detailed routing not finished, see above
 bng_regs           6,941    not run since sign-off moved to one session per
                             corner
 bng_ingress        1,197    not run since sign-off moved to one session per
                             corner
-bng_sc_ctrl        5,653    not run, a first layout at 40 percent utilization
-                            was stopped when the machine ran out of memory in
-                            detailed routing
-bng_list_sort      9,677    not run to the end
+bng_sc_ctrl        5,653    stopped in detailed routing, see above
 bng_crc            27,868   not run, with the memory limit of syn/config.mk
                             raised for its two constant tables
-bng_sc_lane_copy   15,957   not run
 bng_sc_lane_fg     26,990   not run, misses setup alone in make synth
                             (section 3.6)
 bng_chanbuf_llr    37,104   not run
