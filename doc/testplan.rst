@@ -630,8 +630,7 @@ follows the code when lines move. The rows fall into three groups:
   registers of bng_crc and bng_sc_ctrl are never taken, because every value
   the registers can hold from reset is a listed state. The lower clamp of n in
   bng_ratrec_code never applies, because every issued job has K of at least 36
-  and E of at least K, which puts n1 and n2 at 5 or more. Counter saturation
-  in bng_regs needs 2^32 increments.
+  and E of at least K, which puts n1 and n2 at 5 or more.
 * Arms of a function that end in ``return`` (the leaf set and leaf kind of
   bng_sc_ctrl and the saturation of g in bng_sc_lane_fg). These arms are
   reached, but Verilator 5.052 never counts an arm that ends in ``return``,
