@@ -812,6 +812,8 @@ bng_rntirec       WC      646     61      36.9  +8.1    0       +112.3  0     0 
 bng_rntirec       BC      646     61      36.9  +237.9  0       +105.9  0     0     0
 bng_sched         WC      29,016  3,962   41.8  +209.4  0       +35.9   0     0     0
 bng_sched         BC      29,016  3,962   41.8  +376.1  0       +24.0   0     0     0
+bng_list_sort     WC      11,352  1,446   41.2  +629.8  0       +30.3   0     0     0
+bng_list_sort     BC      11,352  1,446   41.2  +1061.7 0       +31.5   0     0     0
 bng_sc_lane_copy  WC      17,071  2,859   43.3  +16.0   0       +79.4   0     0     0
 bng_sc_lane_copy  BC      17,071  2,859   43.3  +227.2  0       +52.0   0     0     0
 ================  ======  ======  ======  ====  ======  ======  ======  ====  ====  ====
@@ -821,9 +823,9 @@ its sign-off run again by the make pnr-signoff of this tree. The RTL of
 bng_sched has changed since by the reset of three flops of the scan build and
 by renamed types and registers, and its logic was proved unchanged with
 Yosys's equiv passes and eqy. The bng_dma rows come from make pnr
-UNIT=bng_dma on commit 3f37a34, and the bng_sc_lane_copy rows from make pnr
-UNIT=bng_sc_lane_copy on commit 6323f82, whose RTL of that unit and its
-package is that of this tree. The bng_ingress and bng_regs rows are older,
+UNIT=bng_dma on commit 3f37a34, and the bng_list_sort and bng_sc_lane_copy rows
+from make pnr on commit 6323f82, whose RTL of those units and their package
+is that of this tree. The bng_ingress and bng_regs rows are older,
 first given with commit 4587b7b, and bng_rntirec with e39bd81, each from a
 layout of the tree of that time. The bng_ingress and bng_regs rows were taken
 before sign-off moved to one session per corner (section 4.1), from the
@@ -849,6 +851,15 @@ spacing violations between the clk_i pin and its neighbours after 64
 iterations of the detailed router. syn/config.mk has since placed the pins of
 every unit two tracks apart, except the three units whose pins need every
 track (section 4.1).
+
+bng_list_sort has 11,352 cells after layout against 9,403 in make synth. Its
+layout took 1 hour 23 minutes beside two other layouts, with a peak of
+10.9 GB in detailed routing, more than bng_sched with three times the cells.
+The first iterations of the router left about 1,600 violations in the
+selection network's wiring, which later iterations cleared. Its worst setup
+path at WC runs from cand_valid_i into the precedence registers of the first
+stage (s1_precedes_q), and its worst hold figure at WC is the removal check of
+the reset at out_valid_o.
 
 bng_sc_lane_copy is one of the eight stage copies of a lane set, 17,071
 cells after layout against 15,961 in make synth. Its layout took 1 hour 16
