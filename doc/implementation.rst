@@ -798,24 +798,24 @@ Setup and hold are the worst slack in picoseconds with the extracted
 parasitics and a propagated clock, and TNS the total negative setup slack.
 Open counts the unrouted signal nets, and DRC and antenna (Ant.) count the
 violations after detailed routing.
-================  ======  ======  ======  ====  =======  ====  ======  ====  ====  ====
-Unit              Corner  Cells   Area    Util  Setup    TNS   Hold    Open  DRC   Ant.
-================  ======  ======  ======  ====  =======  ====  ======  ====  ====  ====
-bng_ingress       WC      1,736   13,834  40.4  +257.3   0     +56.7   n/a   0     0
-bng_ingress       BC      1,736   13,834  40.4  +402.2   0     +25.0   n/a   0     0
-bng_regs          WC      10,102  1,218   46.1  +141.8   0     +62.2   n/a   0     0
-bng_regs          BC      10,102  1,218   46.1  +349.8   0     +39.5   n/a   0     0
-bng_dma           WC      9,687   1,294   43.8  +123.5   0     +52.0   0     0     0
-bng_dma           BC      9,687   1,294   43.8  +339.3   0     +38.4   0     0     0
-bng_rntirec       WC      646     61      36.9  +8.1     0     +112.3  0     0     0
-bng_rntirec       BC      646     61      36.9  +237.9   0     +105.9  0     0     0
-bng_sched         WC      29,016  3,962   41.8  +209.4   0     +35.9   0     0     0
-bng_sched         BC      29,016  3,962   41.8  +376.1   0     +24.0   0     0     0
-bng_list_sort     WC      11,352  1,446   41.2  +629.8   0     +30.3   0     0     0
-bng_list_sort     BC      11,352  1,446   41.2  +1,061.7 0     +31.5   0     0     0
-bng_sc_lane_copy  WC      17,071  2,859   43.3  +16.0    0     +79.4   0     0     0
-bng_sc_lane_copy  BC      17,071  2,859   43.3  +227.2   0     +52.0   0     0     0
-================  ======  ======  ======  ====  =======  ====  ======  ====  ====  ====
+================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
+Unit              Corner  Cells   Area    Util  Setup     TNS   Hold    Open  DRC   Ant.
+================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
+bng_ingress       WC      1,736   13,834  40.4  +257.3    0     +56.7   n/a   0     0
+bng_ingress       BC      1,736   13,834  40.4  +402.2    0     +25.0   n/a   0     0
+bng_regs          WC      10,102  1,218   46.1  +141.8    0     +62.2   n/a   0     0
+bng_regs          BC      10,102  1,218   46.1  +349.8    0     +39.5   n/a   0     0
+bng_dma           WC      9,687   1,294   43.8  +123.5    0     +52.0   0     0     0
+bng_dma           BC      9,687   1,294   43.8  +339.3    0     +38.4   0     0     0
+bng_rntirec       WC      646     61      36.9  +8.1      0     +112.3  0     0     0
+bng_rntirec       BC      646     61      36.9  +237.9    0     +105.9  0     0     0
+bng_sched         WC      29,016  3,962   41.8  +209.4    0     +35.9   0     0     0
+bng_sched         BC      29,016  3,962   41.8  +376.1    0     +24.0   0     0     0
+bng_list_sort     WC      11,352  1,446   41.2  +629.8    0     +30.3   0     0     0
+bng_list_sort     BC      11,352  1,446   41.2  +1,061.7  0     +31.5   0     0     0
+bng_sc_lane_copy  WC      17,071  2,859   43.3  +16.0     0     +79.4   0     0     0
+bng_sc_lane_copy  BC      17,071  2,859   43.3  +227.2    0     +52.0   0     0     0
+================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
 
 The bng_sched rows come from make pnr UNIT=bng_sched on commit 58fb589, with
 its sign-off run again by the make pnr-signoff of this tree. The RTL of
