@@ -88,7 +88,7 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 
 | Command | CI | Action |
 |---------|----|--------|
-| `make lint` | CI | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on bng_top, both builds |
+| `make lint` | CI | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on bng_top, both builds, then `make lint-top` |
 | `make elab` | CI | Yosys elaboration of both builds, failing on a latch, loop, undriven or multiply driven net |
 | `make test VARIANT=ue SEED=7` | CI | table, model, unit, core and top-level tests, every model built with coverage |
 | `make test VARIANT=scan` | CI | the scan build's top-level tests |
@@ -96,10 +96,10 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make test-top-<name>` | | one top-level test, for example `make test-top-latency` |
 | `make lint-top` | | Verilator `-Wall` on the top-level testbench files |
 | `make coverage` | CI | merges the coverage data of both builds' `make test`, line and branch per unit and every cover point |
-| `make formal` | CI | SymbiYosys proofs of order, ownership, selection, combining and the leaf's rounds |
-| `make mutants` | CI | the 31 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make formal` | CI | SymbiYosys proofs of order, ownership, the scheduler's rules, both enumerators' contracts, selection, combining, the leaf's rounds, the walk's leaf spacing and the CRC queue's depth |
+| `make mutants` | CI | the 31 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, then the 8 simulation rows of `dv/formal/faults.tsv`, each of which must fail its test on its assertion |
 | `make mutants-draw` | | draws mutant rows for a unit that has fewer than its share |
-| `make formal-faults` | | planted faults that each proof must catch |
+| `make formal-faults` | | planted faults that each proof must catch, and the simulation rows (`FORMAL_FAULTS=sim`) |
 | `make eqy-chanbuf` | | eqy proof that bng_chanbuf equals its version at commit `CHANBUF_REF` |
 | `make model` | | builds `model/bng_model` and the model library of the testbenches |
 | `make bler VARIANT=ue` | | nine accuracy cases, five SNR points of 20,000 frames, RTL, fixed-point and double-precision columns |
