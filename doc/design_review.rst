@@ -523,8 +523,9 @@ A review of the RTL for the release read every unit against the interface
 document and worked each suspect case with a test, a Yosys SAT check or a
 netlist run. The table below gives what it found and what was done. The
 house-style items it also found (enums and structs declared in modules,
-registers driving ports named _o, literal widths) are listed in the README's
-known issues and were not changed, because the units were being laid out.
+registers driving ports named _o, literal widths) were changed later, each
+unit proved equal to its earlier logic outside the tree, and what is left is
+listed in the README's known issues.
 
 .. list-table:: Findings of the release review
    :header-rows: 1
@@ -582,8 +583,7 @@ known issues and were not changed, because the units were being laid out.
      - low
      - Both are given, with the AXI channel order, the outstanding bursts,
        ABORT with DISCARDn and the reset pulse.
-     - fill_status, discard_owned, go_at_start. ABORT with DISCARDn has no
-       test.
+     - fill_status, discard_owned, go_at_start, abort_discard
    * - R38
      - With the bng_ratrec netlist in the RTL of the rest, the top-level
        test hung. Verilator mis-simulated the platform's flop primitives,
@@ -592,3 +592,30 @@ known issues and were not changed, because the units were being laid out.
      - make gls builds the Verilator netlist run with flop models written
        from the Liberty function (dv/gls/bng_gls_flops.sv).
      - make gls-test with the bng_ingress and bng_ratrec netlists
+   * - R39
+     - In Verilator 5.052 a property with |=> or $past on a signal declared
+       inside a generate loop reads the sampled history of the loop's first
+       instance in every instance. Saturates in bng_regs followed
+       CNT_DECODES in all six counters, so it fired falsely on counters 1 to
+       5 and could not fire on their own saturation.
+     - medium
+     - Saturates compares with a register of the previous value within one
+       cycle, as NeverWraps does. No other property in rtl/ or dv/ has that
+       form.
+     - counter_saturate (both builds), which presets each counter below
+       2^32 - 1 in turn
+   * - R40
+     - The bng_crc_queue depth of 6 entries of 6 bits rested on two
+       simulation assertions, with no margin at the spacing they allow.
+     - medium
+     - Proved that the walk keeps every leaf two cycles further apart than
+       the queue needs, and that at that spacing at most 3 entries of at
+       most 5 bits are used. No RTL change.
+     - make formal (crc_walk, crc_queue) and their planted faults
+   * - R41
+     - The layout of bng_dma with its pins one track apart left two M5
+       spacing violations between clk_i and its neighbouring pins.
+     - low
+     - Pins are placed two tracks apart except in the three units whose
+       pins need every track.
+     - make pnr UNIT=bng_dma, 0 DRC
