@@ -593,7 +593,7 @@ listed in the README's known issues.
        from the Liberty function (dv/gls/bng_gls_flops.sv).
      - make gls-test with the bng_ingress and bng_ratrec netlists
    * - R39
-     - In Verilator 5.052 a property with |=> or $past on a signal declared
+     - In Verilator 5.052 a property with ``|=>`` or ``$past`` on a signal declared
        inside a generate loop reads the sampled history of the loop's first
        instance in every instance. Saturates in bng_regs followed
        CNT_DECODES in all six counters, so it fired falsely on counters 1 to

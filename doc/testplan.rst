@@ -324,13 +324,13 @@ Counter saturation at 2^32 - 1 is not reached from the ports in
 simulation, because the fastest increment (one dropped beat a cycle) needs
 2^32 cycles. counter_saturate therefore starts each counter just below the
 limit. Verilator 5.052 gives every instance of a generate loop the sampled
-history of the first instance in a property with |=> or $past on a signal
+history of the first instance in a property with ``|=>`` or ``$past`` on a signal
 declared inside the loop, which made the assertion Saturates of bng_regs
 follow CNT_DECODES in every counter. Saturates and NeverWraps therefore
 compare with a register of the previous value, within one cycle, and hold in
 counter_saturate for every counter. No other assertion in rtl/ or dv/ has a
-|=> or $past on a signal declared inside a generate loop (found by reading
-every such property). The preset write makes Verilator report value_q as
+``|=>`` or ``$past`` on a signal declared inside a generate loop (found by a search
+for both and a reading of each hit). The preset write makes Verilator report value_q as
 written by two processes (MULTIDRIVEN, a warning).
 
 Each sweep of counter_clear, irq_clear and ring_race checks one rule against
