@@ -1109,8 +1109,8 @@ sched_scan      StartWhenIdle, proved by ownership/scan
 sc_leaf         the walk controller starts and ends a decode only while the
                 leaf is idle, issues the chunks of a node back to back and
                 no step after a stop, and offers leaves of the sizes of the
-                leaf set. bng_list is modelled in the harness, with active
-                slots filled from slot 0
+                leaf set. bng_list is modelled by its handshake
+                (bng_fv_list_model), with active slots filled from slot 0
 crc_walk        code sizes from 32 to 512 at each decode start. bng_list
                 is modelled as in sc_leaf, with active slots filled from
                 slot 0. Labels, LLRs, flags from bng_crc and the result

@@ -127,38 +127,28 @@ module fv_crc_walk
   // List handshake
   // ==========================================================================
 
-  // bng_list as the leaf sees it, as in fv_sc_leaf: a SELECT is broadcast two
-  // cycles after it is accepted, a chained SELECT is ready only in the
-  // broadcast cycle, and every other operation is ready while no round is in
-  // flight. Survivors are left free.
+  // bng_list as the leaf sees it
   logic list_busy_q;
   logic sort_first_q;
   logic sort_second_q;
   logic chained;
   logic select_go;
 
-  assign chained   = req.chain && (req.op == LIST_OP_SELECT);
-  assign req_ready = chained ? sort_second_q : !list_busy_q;
-  assign select_go = req_valid && req_ready && (req.op == LIST_OP_SELECT);
-  assign sel_valid = sort_second_q;
+  bng_fv_list_model u_list (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .dec_start_i(dec_start),
+      .req_valid_i(req_valid),
+      .req_i      (req),
+      .req_ready_o(req_ready),
+      .sel_valid_o(sel_valid),
+      .busy_o     (list_busy_q),
+      .first_o    (sort_first_q),
+      .chained_o  (chained),
+      .select_go_o(select_go)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_busy_q   <= 1'b0;
-      sort_first_q  <= 1'b0;
-      sort_second_q <= 1'b0;
-    end else begin
-      sort_first_q  <= select_go;
-      sort_second_q <= sort_first_q;
-      if (dec_start) begin
-        list_busy_q <= 1'b0;
-      end else if (select_go) begin
-        list_busy_q <= 1'b1;
-      end else if (sort_second_q) begin
-        list_busy_q <= 1'b0;
-      end
-    end
-  end
+  assign sort_second_q = sel_valid;
 
   // ==========================================================================
   // Assumptions
