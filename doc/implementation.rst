@@ -801,10 +801,10 @@ violations after detailed routing.
 ================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
 Unit              Corner  Cells   Area    Util  Setup     TNS   Hold    Open  DRC   Ant.
 ================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
-bng_ingress       WC      1,736   13,834  40.4  +257.3    0     +56.7   n/a   0     0
-bng_ingress       BC      1,736   13,834  40.4  +402.2    0     +25.0   n/a   0     0
-bng_regs          WC      10,102  1,218   46.1  +141.8    0     +62.2   n/a   0     0
-bng_regs          BC      10,102  1,218   46.1  +349.8    0     +39.5   n/a   0     0
+bng_ingress       WC      1,759   13,836  40.4  +254.7    0     +54.4   0     0     0
+bng_ingress       BC      1,759   13,836  40.4  +394.9    0     +22.2   0     0     0
+bng_regs          WC      9,963   1,201   46.0  +165.0    0     +51.6   0     0     0
+bng_regs          BC      9,963   1,201   46.0  +352.2    0     +40.3   0     0     0
 bng_dma           WC      9,687   1,294   43.8  +123.5    0     +52.0   0     0     0
 bng_dma           BC      9,687   1,294   43.8  +339.3    0     +38.4   0     0     0
 bng_rntirec       WC      646     61      36.9  +8.1      0     +112.3  0     0     0
@@ -822,19 +822,15 @@ its sign-off run again by the make pnr-signoff of this tree. The RTL of
 bng_sched has changed since by the reset of three flops of the scan build and
 by renamed types and registers, and its logic was proved unchanged with
 Yosys's equiv passes and eqy. The bng_dma rows come from make pnr
-UNIT=bng_dma on commit 3f37a34, and the bng_list_sort and bng_sc_lane_copy rows
-from make pnr on commit 6323f82, whose RTL of those units and their package
-is that of this tree. The bng_ingress and bng_regs rows are older,
-first given with commit 4587b7b, and bng_rntirec with e39bd81, each from a
-layout of the tree of that time. The bng_ingress and bng_regs rows were taken
-before sign-off moved to one session per corner (section 4.1), from the
-flow's own report with both corners in one session, so their BC figures
-leave out the condition-free FF arcs. They also predate the count of
-unrouted nets, which is why Open is not given for them. The flow's routing
-step stops on an unrouted net, so none of these layouts finished with one. The sign-off of the bng_rntirec layout was run again with
-the make pnr-signoff of this tree, which gave the same slacks and no
-unrouted net. bng_rntirec is a unit of the scan build, laid out with make pnr
-VARIANT=scan.
+UNIT=bng_dma on commit 3f37a34, the bng_list_sort and bng_sc_lane_copy rows
+from make pnr on commit 6323f82, and the bng_ingress and bng_regs rows from
+make pnr on commit d3e01e2, each with the RTL of that unit as in this tree.
+Since commit 3f37a34 the package has only gained types and named widths of
+the same values, as bng_dma's end_info_t, whose field widths are now named. The bng_rntirec rows come from a layout of commit e39bd81,
+whose sign-off was run again with the make pnr-signoff of this tree and gave
+the same slacks and no unrouted net. The flow's routing step stops on an
+unrouted net, so no layout finished with one. bng_rntirec is a unit of the
+scan build, laid out with make pnr VARIANT=scan.
 
 An earlier layout of bng_dma missed setup at WC by 322.2 ps on the path from
 ring_rd_i through the unread count and the watermark compare to watermark_o,
@@ -870,15 +866,15 @@ which inside the block runs from the walk's registers to the f/g elements
 to itself.
 
 bng_ingress holds four fakeram7_2048x39 macros, two per CCE store buffer. Its
-layout took 62 minutes on a loaded machine, 52 of them in detailed routing,
-with a peak of 4.8 GB. Its worst setup path runs from s_axis_tuser_i through
-the first-beat logic to fill_start_o, and its worst hold path at BC from the
-write data register to the data input of a macro.
+layout took 30 minutes beside another layout and a CI run, with a peak of
+4.7 GB. Its worst setup path runs from s_axis_tuser_i through the first-beat
+logic to fill_start_o, and its worst hold path at BC from the write data
+register to the data input of a macro.
 
-bng_regs has 10,102 cells after layout against 6,941 in make synth, among
-them 1,324 buffers from timing repair and 1,202 tie cells, one per constant
-input. Its layout took 57 minutes with a peak of 4.0 GB. Its worst setup path
-runs from penable_i through the write decode to ring_reset_o,
+bng_regs has 9,963 cells after layout against 6,941 in make synth, among them
+the buffers of timing repair and one tie cell per constant input. Its layout
+took 31 minutes beside another layout and a CI run, with a peak of 3.8 GB.
+Its worst setup path runs from penable_i through the read decode to prdata_o,
 a path from an input to an output that has 20 percent of the period for the
 unit, and its worst hold paths at BC are flops that feed back to themselves.
 
@@ -950,10 +946,6 @@ those of make synth, alone where the unit was run alone.
 Unit               Cells    State
 =================  =======  ================================================
 bng_ratrec         39,233   detailed routing not finished, see above
-bng_regs           6,941    not run since sign-off moved to one session per
-                            corner
-bng_ingress        1,197    not run since sign-off moved to one session per
-                            corner
 bng_sc_ctrl        5,653    stopped in detailed routing, see above
 bng_crc            27,868   not run, with the memory limit of syn/config.mk
                             raised for its two constant tables
