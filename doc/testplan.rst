@@ -1564,14 +1564,17 @@ it, mostly Verilator's translation of the top level (about 85 s each), and
 lanes_write_read_stage about 160 s, because its change reaches 86 of the 312
 C++ files of tb_core.
 
-The CI run on a clean clone of commit bfa280a passed in 34.6 minutes on 8
-processors, while a layout of three threads ran beside it. make formal took
-694 s with four proofs side by side, and make mutants 17.1 minutes. make test
-ran 75 top-level runs in the ue build and 38 in the scan build. A run of the
-commit before it, whose NoWriteUnderRead built two masks over every element
-of each stage copy, took 41.4 minutes with a whole-block synthesis also
-running for its first quarter. The time on 2 processors was not measured. Most of the time goes to the two top-level builds and to
-the rebuild of the top level in each top-level mutant copy.
+The CI run on a clean clone of commit 6cb155f passed in 39.3 minutes on 8
+processors, while two layouts of three threads ran beside it. make formal
+took 445 s with four proofs side by side, and make mutants 23.3 minutes for
+its 31 rows, followed by the eight simulation rows of the planted faults,
+all caught. make test ran 78
+top-level runs in the ue build and 40 in the scan build. An earlier run of
+this tree's changes, with three layouts beside it, stopped on sc_leaf/prove
+at its time limit of 240 s, which led to the longer limits of section 6.1.
+The time on 2 processors was not measured on this tree. Most of the time
+goes to the two top-level builds and to the rebuild of the top level in each
+top-level mutant copy.
 
 9. Gate-Level Checks
 ====================

@@ -154,11 +154,11 @@ Model, section 7.
 | False alarms, ue, A = 140, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | False alarms, ue, A = 40, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue, 1,454,544 cells) and +180.5 ps (scan, 1,431,660 cells), hold +43.2 ps and +38.4 ps with an ideal clock, both at commit 5659c9f | `make synth` |
-| 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the seven units laid out, bng_sched (WC setup +209.4 ps, BC hold +24.0 ps), bng_dma (+123.5 ps, +38.4 ps), bng_list_sort (+629.8 ps, +31.5 ps), bng_sc_lane_copy (+16.0 ps, +52.0 ps), bng_ingress, bng_regs and bng_rntirec (scan). Not met for the block, because bng_ratrec, bng_crc, bng_sc_ctrl, the leaf, the channel buffer, bng_sc_lane_fg and bng_psum are not laid out (section 6) | `make pnr` |
+| 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the seven units laid out, bng_sched (WC setup +209.4 ps, BC hold +24.0 ps), bng_dma (+123.5 ps, +38.4 ps), bng_list_sort (+629.8 ps, +31.5 ps), bng_sc_lane_copy (+16.0 ps, +52.0 ps), bng_ingress (+254.7 ps, +22.2 ps), bng_regs (+165.0 ps, +40.3 ps) and bng_rntirec (scan). Not met for the block, because bng_ratrec, bng_crc, bng_sc_ctrl, the leaf, the channel buffer, bng_sc_lane_fg and bng_psum are not laid out (section 6) | `make pnr` |
 | Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. Tests single, multi, random, big_e and rm_boundary pass with the netlists of bng_ingress and bng_ratrec in the RTL of the rest (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
-| Proofs | every proof passes, a bounded one states its depth | 34 of 34, 33 unbounded and one cover at depth 24 | `make formal` |
-| Mutants | 30 faults, each caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent (M03), 2 waived (M04, M08) in the CI run of the first 30 rows. M41, added from a probe of 15 further faults (Bingen-SCL Test Plan, section 7.1), is caught when run alone | `make mutants`, `make mutants MUTANT_IDS=M41` |
+| Proofs | every proof passes, a bounded one states its depth | 41 of 41, 37 unbounded and four covers at depth 24 or 32 | `make formal` |
+| Mutants | 30 faults, each caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent (M03), 2 waived (M04, M08) and 1 open (M42) of 31 rows, and the 8 simulation rows of the planted faults each caught by its assertion, in the CI run of commit 6cb155f | `make mutants` |
 
 ## 4 Other Measured Figures
 
@@ -173,8 +173,8 @@ The table below gives the other figures measured in this tree.
 | rate recovery per job | within E/8 + 16 for every case, 266 cycles at E = 2,048 | `make test-ratrec-cycles` |
 | top-level simulation speed, latency test, built at -O2 without coverage | 6,770 cycles/s | `make test-top-latency` |
 | units synthesized alone against 40 percent port budgets | bng_list -1.0 ps and bng_sc_lanes -1,047.7 ps on ports that flops drive inside the block. The other units run alone meet timing, among them bng_sc_reduce with +698.2 ps and bng_sc_order with +937.4 ps, which missed by 332.8 ps and 42.6 ps before their trees ended at flops of their own (Bingen-SCL Implementation, section 3.4) | `make synth TOP=<unit>` |
-| bng_ingress laid out | WC setup +257.3 ps, BC hold +25.0 ps, 1,736 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_ingress` |
-| bng_regs laid out | WC setup +141.8 ps, BC hold +39.5 ps, 10,102 cells, 0 DRC, 0 antenna | `make pnr UNIT=bng_regs` |
+| bng_ingress laid out, commit d3e01e2 | WC setup +254.7 ps, BC setup +394.9 ps, hold +54.4 / +22.2 ps at WC / BC, 1,759 cells and 4 macros, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_ingress` |
+| bng_regs laid out, commit d3e01e2 | WC setup +165.0 ps, BC setup +352.2 ps, hold +51.6 / +40.3 ps at WC / BC, 9,963 cells, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_regs` |
 | bng_rntirec laid out (scan build) | WC setup +8.1 ps, BC hold +105.9 ps, 646 cells, 0 DRC, 0 antenna | `make pnr VARIANT=scan UNIT=bng_rntirec` |
 | bng_sched laid out, commit 58fb589 | WC setup +209.4 ps, BC setup +376.1 ps, hold +35.9 / +24.0 ps at WC / BC, 29,016 cells, 41.8% utilization, 0 unrouted nets, 0 DRC, 0 antenna, each corner timed in its own session | `make pnr UNIT=bng_sched` |
 | bng_dma laid out, commit 3f37a34 | WC setup +123.5 ps, BC setup +339.3 ps, hold +52.0 / +38.4 ps at WC / BC, 9,687 cells, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_dma` |
@@ -183,7 +183,7 @@ The table below gives the other figures measured in this tree.
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
 | planted faults against the proofs | 47 of 47 caught, two run side by side in about ten minutes on a loaded machine. The 8 simulation rows of the same table run in `make mutants` | `make formal-faults` |
 | whole ue netlist of commit 58fb589 leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
-| CI on a clean clone with an empty HOME | PASS in 34.6 minutes (2,078 s) on 8 processors at commit bfa280a, while a layout of three threads ran beside it, against an aim of 30 minutes. The time on 2 processors was not measured (limit 90 minutes). | `.ci/run` |
+| CI on a clean clone with an empty HOME | PASS in 39.3 minutes (2,356 s) on 8 processors at commit 6cb155f, while two layouts of three threads ran beside it, against an aim of 30 minutes. The time on 2 processors was not measured (limit 90 minutes). | `.ci/run` |
 
 ## 5 Cells per Unit
 
@@ -215,9 +215,9 @@ weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Layout not finished | Layout runs unit by unit (Bingen-SCL Implementation, section 4). bng_sched, bng_dma, bng_list_sort, bng_sc_lane_copy, bng_ingress, bng_regs and bng_rntirec meet timing at both corners with every net routed and no DRC. bng_ratrec's detailed routing has been stopped three times, for lack of memory or of time, and needs about 4.5 hours alone on a loaded machine with a peak of 14 GB. bng_sc_ctrl was stopped in detailed routing to leave memory for CI. bng_crc, bng_sc_lane_fg, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because a layout takes one to five hours here and at most two or three fit in memory. bng_psum (72,855 cells) is above the size that lays out here and has no sub-units. bng_ingress and bng_regs were laid out before sign-off moved to one session per corner. Paths between units are timed only in `make synth`. |
+| Layout not finished | Layout runs unit by unit (Bingen-SCL Implementation, section 4). bng_sched, bng_dma, bng_list_sort, bng_sc_lane_copy, bng_ingress, bng_regs and bng_rntirec meet timing at both corners with every net routed and no DRC. bng_ratrec's detailed routing has been stopped three times, for lack of memory or of time, and needs about 4.5 hours alone on a loaded machine with a peak of 14 GB. bng_sc_ctrl was stopped in detailed routing to leave memory for CI. bng_crc, bng_sc_lane_fg, bng_sc_order, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because a layout takes one to five hours here and at most two or three fit in memory. bng_psum (72,855 cells) is above the size that lays out here and has no sub-units. Paths between units are timed only in `make synth`. |
 | bng_sc_lane_fg alone | The crossbar and f/g elements of a lane have no flop, so laid out alone every path runs from an input to an output with 20 percent of the period, and `make synth TOP=bng_sc_lane_fg` misses by 562.2 ps. A node step must finish in one cycle, so no register can be added. Inside the block the same paths pass with +602.6 ps into the stage copies (`make synth`), so the unit-alone layout will miss WC setup without showing a fault of the block. |
-| Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. The bng_ingress and bng_regs figures come from that shared session (Bingen-SCL Implementation, section 4.1). |
+| Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. Every sign-off figure in this tree comes from the per-corner sessions (Bingen-SCL Implementation, section 4.1). |
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
 | Accuracy runs predate later core changes | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, by the leaf taking its sum and first-round deltas from registers of bng_sc_reduce and bng_sc_order, and by renamed types and registers. `make eqy-chanbuf` proves 25 of the split's 26 partitions equal, and the partition of the node labels and the labeler, which timed out in eqy, was proved outside it with equiv_simple and equiv_induct of Yosys. The leaf change keeps every decode cycle (`make core-cycles`), and the renames were proved equal outside the tree. Every decode of `make test` is still compared bit for bit with the fixed-point model, but the accuracy runs themselves were not repeated, because they take about two and a half hours of the whole machine. |
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
