@@ -26,10 +26,11 @@ DV_RUN        := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 # build, while RTL warnings are left to make lint. The core flattens into a
 # few very large C++ functions, and splitting them halves the build time.
 DV_JOBS       ?= 0
+DV_CHECKERS   := -f dv/formal/bng_fv.f -f dv/formal/bng_fv_core.f
 DV_VERILATOR  := verilator --binary --timing --assert -Wall -Wno-fatal \
                  --x-assign unique --x-initial unique --timescale 1ps/1ps -j $(DV_JOBS) $(VERILATOR_GROUPS) \
                  --output-split 3000 --output-split-cfuncs 300 \
-                 rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST) -f dv/formal/bng_fv.f -f dv/formal/bng_fv_core.f
+                 rtl/lint.vlt dv/common/dv.vlt $(DV_PKG) -f $(DV_RTL_LIST) $(DV_CHECKERS)
 
 # The model library is loaded at run time, so a newer one needs no relink
 DV_LINK       := $(abspath $(MODEL_LIB)) -LDFLAGS -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))

@@ -100,7 +100,7 @@ $(TOP_REGS): sw/bng_regs.h
 $(TOP_SIM): $(TOP_REGS) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(wildcard $(TOP_RTL_LIST)) $(TOP_RTL_SOURCES) \
             $(wildcard dv/formal/*.sv dv/formal/*.svh dv/formal/*.f) model/bng_occ.h model/bng_occ_scan.h | model variant-check
 	@mkdir -p $(TOP_BUILD)
-	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) -f dv/formal/bng_fv.f -f dv/formal/bng_fv_core.f $(TOP_TB_SOURCES) \
+	verilator $(TOP_VERILATOR_FLAGS) -f $(TOP_RTL_LIST) $(DV_CHECKERS) $(TOP_TB_SOURCES) \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
 test-top-build: $(TOP_SIM)
@@ -157,7 +157,7 @@ test-top: $(TOP_SIM)
 lint-top: $(TOP_REGS) | variant-check
 	@verilator --lint-only -Wall -Wno-fatal --timing --assert --timescale 1ps/1ps \
 	  --top-module bng_top_tb -GScanBuild=$(TOP_SCAN) +incdir+rtl +incdir+$(TOP_DIR) +incdir+$(TOP_BUILD) \
-	  rtl/lint.vlt $(TOP_DIR)/top.vlt -f $(TOP_RTL_LIST) -f dv/formal/bng_fv.f -f dv/formal/bng_fv_core.f $(TOP_TB_SOURCES) \
+	  rtl/lint.vlt $(TOP_DIR)/top.vlt -f $(TOP_RTL_LIST) $(DV_CHECKERS) $(TOP_TB_SOURCES) \
 	  > $(TOP_BUILD)/lint.log 2>&1 || { tail -20 $(TOP_BUILD)/lint.log; exit 1; }
 	@! grep -A2 -E '^%(Warning|Error)[^ ]*: *$(TOP_DIR)/' $(TOP_BUILD)/lint.log
 	@echo "lint-top: $(TOP_DIR) clean under -Wall"
