@@ -122,13 +122,13 @@ below.
 * A write to RING_RD of an index at or above RING_SIZE, or of a value that
   does not lie between the current RING_RD and RING_WR, counting wrap bits.
 
-The result path is idle when no record waits or is in flight, or when
-RING_SIZE is 0 and no burst is outstanding, so the first ring set-up is
-accepted even when results already wait for it. GO_FULL and the idle state are
-judged in the access cycle. The RING_RD check uses RING_WR at the end of the
-setup phase, which is safe because RING_WR only advances. A write to RING_BASE
-or RING_SIZE clears RING_WR and RING_RD. Writing IRQ_STATUS.WATERMARK has no
-effect.
+The result path is idle when no record waits or is in flight, or when RING_SIZE
+is 0 and no burst is outstanding, so the first ring set-up is accepted even
+when results already wait for it. GO_FULL and the idle state are judged in the
+access cycle. The RING_RD check uses RING_WR as it stood in the setup phase,
+before a write response accepted at the edge that ends it. This is safe because
+RING_WR only advances. A write to RING_BASE or RING_SIZE clears RING_WR and
+RING_RD. Writing IRQ_STATUS.WATERMARK has no effect.
 
 An accepted GO or CTRL write reaches the scheduler one cycle after its access
 phase and shows in STATUS, OCCASION and STATUS.GO_FULL from the second cycle
@@ -204,8 +204,9 @@ CTRL                2        W1S   DISCARD0: clear the valid flag of buffer 0
 CTRL                3        W1S   DISCARD1: as DISCARD0, for buffer 1
 GO                  0        WO    BUFFER
 GO                  1        WO    REUSE: start without a new fill
-STATUS              0        RO    BUSY: an occasion is running or its records
-                                   are not yet all queued
+STATUS              0        RO    BUSY: an occasion has started or been
+                                   cancelled and its end record is not yet
+                                   queued (a pending GO alone leaves it clear)
 STATUS              1        RO    PENDING: a GO waits for its buffer
 STATUS              3:2      RO    VALID1, VALID0: a completed fill not yet
                                    consumed
@@ -258,8 +259,10 @@ together act as if each were written alone in the same cycle. DISCARDn sees
 the buffer as it stood before the ABORT, so it has no effect on the buffer of
 the occasion that the ABORT stops, which holds no valid fill at that time.
 
-irq_o is the OR of IRQ_STATUS and IRQ_ENABLE, registered, so it follows an
-event or a write of IRQ_ENABLE by one cycle.
+An event bit of IRQ_STATUS is set at the rising edge after the one that takes
+its beat or write response. irq_o is the registered OR of the IRQ_STATUS bits
+enabled in IRQ_ENABLE, so it follows a change of either register one rising
+edge later.
 
 IRQ_STATUS.WATERMARK is registered in the DMA, which compares the unread count
 (section 5.5) with RING_WATERMARK in every cycle. The level therefore changes
@@ -290,15 +293,19 @@ event each one counts and when it is added.
 ==============  =============================================  ====================
 Counter         Event                                          Added
 ==============  =============================================  ====================
-CNT_DECODES     a decode run by a core                         when the DMA takes
-                                                               the core's result
+CNT_DECODES     a decode run by a core                         one cycle after the
+                                                               DMA takes the core's
+                                                               result
 CNT_EARLY       a decode ended early (every path flagged)      as CNT_DECODES
-CNT_SKIPPED     ue: a candidate and size pair not issued,      when the DMA takes
-                each pair of a merged decode once.             the end record
+CNT_SKIPPED     ue: a candidate and size pair neither issued   one cycle after the
+                nor found invalid (every pair of a cancelled   DMA takes the end
+                GO), each pair of a merged decode once.        record
                 scan: a position not searched
 CNT_DETECTIONS  a detection record                             as CNT_DECODES
-CNT_DROPPED     a stream beat dropped outside a fill           when dropped
-CNT_ABANDONED   an unfinished fill discarded by a first beat   when discarded
+CNT_DROPPED     a stream beat dropped outside a fill           one cycle after the
+                                                               beat is taken
+CNT_ABANDONED   an unfinished fill discarded by a first beat   one cycle after the
+                                                               first beat is taken
 ==============  =============================================  ====================
 
 A read does not change a counter. A write in the same cycle as an increment
@@ -378,13 +385,15 @@ candidate. A job is invalid, and is not decoded, when first CCE + AL > N_CCE,
 when its E = AL x CCE_LLRS is smaller than A + 24, or when its last LLR
 ((first CCE + AL) x CCE_LLRS) exceeds the buffer's FILL_LEN. A job inside the
 CORESET that fails only the last test also sets the SHORT_FILL flag of the end
-record. REUSED is set only for an occasion that started, never for a cancelled
-GO, and a cancelled GO reports an invalid mask of 0.
+record. REUSED copies GO.REUSE of an occasion that started, also one that
+waited for a new fill. A cancelled GO never sets REUSED and reports an invalid
+mask of 0.
 
 With two cores, core 0 takes jobs from the highest-AL end of the order and
-core 1 from the lowest, each when it has a free channel buffer. The order of
-detection records within an occasion is the order in which decodes complete,
-core 0 first when two complete in the same cycle.
+core 1 from the lowest, each when it has a free channel buffer. A merged decode
+is issued when a core reaches one of its jobs, core 0 at its first and core 1
+at its last. The order of detection records within an occasion is the order in
+which decodes complete, core 0 first when two complete in the same cycle.
 
 In the scan build a job is a position (AL, first CCE, size index), written as
 scan_pos_t in SCAN_START and in the end record. Positions are taken in scan
@@ -429,10 +438,10 @@ limited by rate recovery rather than by the cores.
 ----------------------
 
 An occasion ends when every job has been issued and has reported, or when it is
-abandoned and every issued job has reported. Jobs not issued are skipped. The
-end record follows every detection record of its occasion. End records are
-written in GO order, and no job of the next occasion starts before the end
-record of the previous one has been queued.
+abandoned and every issued job has reported. Jobs neither issued nor found
+invalid are skipped. The end record follows every detection record of its
+occasion. End records are written in GO order, and no job of the next occasion
+starts before the end record of the previous one has been queued.
 
 In the scan build an abandoned or aborted occasion reports as its first
 position not searched the first position that was neither issued nor found
@@ -490,8 +499,9 @@ response returns. The ring is full when the unread count, RING_WR - RING_RD
 counting the wrap bits, equals RING_SIZE. While full the DMA waits. Results
 back up into the cores, which stall, so no record is lost. Firmware frees slots
 by writing RING_RD. A write response with SLVERR or DECERR sets IRQ_STATUS.ERROR
-and the slot still counts as written. OCC_DONE is set when the write response
-of an end record returns, together with ERROR when that response is an error.
+and the slot still counts as written. The write response of an end record
+sets OCC_DONE, together with ERROR when that response is an error, at the edge
+given in section 3.1.
 
 CTRL.HALT stops new bursts. A burst already started completes. While HALT is
 set the DMA still accepts results and end records into its queue of four
@@ -553,7 +563,7 @@ filling, and a first beat for that buffer       the access phase of the GO wins.
 firmware writes RING_RD while the DMA advances  both take effect, and the unread count uses the
 RING_WR                                         new values in the next cycle and WATERMARK in the
                                                 cycle after. The write is checked against
-                                                RING_WR at the end of its setup phase
+                                                RING_WR as section 3 gives
 RING_RD or RING_WATERMARK write and the next    a read of IRQ_STATUS in the directly following
 APB transfer                                    transfer returns WATERMARK from before the
                                                 write, and the transfer after it returns the
@@ -602,15 +612,17 @@ recovery                                        or ABANDONED is set only when a 
                                                 unissued after that cycle
 HALT write and a burst ready to start           every record whose burst the DMA has started
                                                 by the access cycle is written, at most four.
-                                                With AWREADY high, the last of their AWVALID
-                                                rises in the second cycle after the access
-                                                phase. No other burst starts while HALT is
-                                                set, although results are still queued and
-                                                counted (section 5.5)
+                                                With AWREADY high, their addresses are offered
+                                                one per cycle. No other burst starts while
+                                                HALT is set, although results are still
+                                                queued and counted (section 5.5)
 DISCARDn and the TLAST of a fill into buffer    the discard acts in the cycle after its access
 n                                               phase. A TLAST accepted in that cycle or later
                                                 leaves the buffer valid, and an earlier one is
-                                                discarded
+                                                discarded. A DISCARDn that acts in the cycle a
+                                                pending occasion's start on buffer n is
+                                                decided has no effect, and the occasion starts
+                                                on the fill
 GO without REUSE for valid buffer n, and        the occasion starts on the fill, and the
 DISCARDn in the directly following transfer     discard has no effect. A DISCARDn in the
                                                 transfer directly before the GO clears the
@@ -709,14 +721,14 @@ unsearched. The counts of the scan build are below 2,048.
 Results without a detection write no record. A core result without a
 detection carries margin, RNTI, RNTI slot and payload of 0.
 
-In the ue build a candidate is skipped when at least one of its jobs was not
-issued and invalid when at least one of its jobs was invalid. Jobs outside the CORESET or
-with E < K are found invalid at the start. The fill-length check is made when a
-job is reached, so a job past the fill that was never reached is listed as
-skipped. Two jobs merge only when their size index is equal, so two SIZE
-registers with equal values give separate decodes. A candidate whose size mask
-is 0 is neither. A cancelled occasion lists every candidate with a nonzero size
-mask as skipped.
+In the ue build a candidate is skipped when at least one of its jobs was
+neither issued nor found invalid, and invalid when at least one of its jobs was
+invalid. Jobs outside the CORESET or with E < K are found invalid at the start.
+The fill-length check is made when a job is reached, so a job past the fill
+that was never reached is listed as skipped. Two jobs merge only when their
+size index is equal, so two SIZE registers with equal values give separate
+decodes. A candidate whose size mask is 0 is neither. A cancelled occasion
+lists every candidate with a nonzero size mask as skipped.
 
 8. Errors and Limits
 ====================

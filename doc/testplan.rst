@@ -114,11 +114,11 @@ counter_clear       every counter against a read and a clearing write in the
                     first beat that discards an unfinished fill
                     (CNT_ABANDONED) are placed at each cycle from 8 before to
                     4 after the access phase. CNT_DECODES, CNT_DETECTIONS,
-                    CNT_EARLY and CNT_SKIPPED are updated when the DMA takes a
-                    result or an end record, which no port shows, so one
-                    occasion (a detection, an early decode, or a detection
-                    with a cancelled GO queued behind it) is replayed with
-                    the access at each cycle around the update
+                    CNT_EARLY and CNT_SKIPPED are updated one cycle after the
+                    DMA takes a result or an end record, which no port shows,
+                    so one occasion (a detection, an early decode, or a
+                    detection with a cancelled GO queued behind it) is
+                    replayed with the access at each cycle around the update
 irq_clear           IRQ_STATUS.DROPPED, OVERFLOW, OCC_DONE and ERROR against a
                     read and a write of 1 placed at each cycle from 8 before
                     to 4 after the dropped beat, the beat past 16,384 LLRs and
