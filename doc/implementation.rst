@@ -104,22 +104,23 @@ The table below gives the run made here against commit
 5fc9db84012502fede790019d5d783350d8714cd, whose core sources are the same as
 those of the commit the split was made on.
 
-==============================  ==============================================
-Partitions                      Result
-==============================  ==============================================
-25 of 26: every port, the       proved by SAT induction at depth 2
-pointers, states and job
-descriptors, the channel LLRs
-and frozen masks of both
-buffers, and the labeler's
-inputs and done flag
-labels_q.0: the node labels of  not proved by eqy. SAT stopped at its 300 s
-both buffers and the            limit on 3.5 million variables, and abc pdr
-labeler's 3,069 output bits     had no result after 38 minutes. Proved outside
-                                eqy with Yosys (equiv_make, equiv_simple -seq
-                                2, equiv_induct -seq 2), all 9,209 equivalence
-                                points, in 5 minutes
-==============================  ==============================================
++--------------------------------+------------------------------------------------+
+| Partitions                     | Result                                         |
++================================+================================================+
+| 25 of 26: every port, the      | proved by SAT induction at depth 2             |
+| pointers, states and job       |                                                |
+| descriptors, the channel LLRs  |                                                |
+| and frozen masks of both       |                                                |
+| buffers, and the labeler's     |                                                |
+| inputs and done flag           |                                                |
++--------------------------------+------------------------------------------------+
+| labels_q.0: the node labels of | not proved by eqy. SAT stopped at its 300 s    |
+| both buffers and the labeler's | limit on 3.5 million variables, and abc pdr    |
+| 3,069 output bits              | had no result after 38 minutes. Proved outside |
+|                                | eqy with Yosys (equiv_make, equiv_simple -seq  |
+|                                | 2, equiv_induct -seq 2), all 9,209 equivalence |
+|                                | points, in 5 minutes                           |
++--------------------------------+------------------------------------------------+
 
 The run was made with make eqy-chanbuf on a machine at a load of about 30,
 where reading, partitioning and the first 15 partitions took the one hour the
@@ -404,26 +405,30 @@ done about each. The first four were found in a run of the front end with the
 cores as black boxes. The last column gives the slack after the fix in the
 make synth run of section 3.1.
 
-==================================  ========  ========  ========================
-Path                                Before    After     Fix
-==================================  ========  ========  ========================
-paddr_i through the GO and ABORT    -426.6    passes    go, abort and discard
-decode, scheduler start and stop,   ps                  registered in bng_top
-to the end-record queue                                 between bng_regs and
-                                                        bng_sched
-paddr_i through the GO decode to    -79.3 ps  passes    same register stage
-the pending shadow enables
-s_axis_tvalid_i through             -75.2 ps  passes    fill_start_o built as a
-fill_start_o, the scheduler start                       short cone of its own in
-and stop, to the end-record queue                       bng_ingress
-paddr_i through the read decode     -307.2    passes    decode, checks and read
-and mux to prdata_o                 ps                  data registered in the
-                                                        APB setup phase
-s_axis_tuser_i through the          -36.8 ps  passes    occasion start decided
-occasion start and stop to the                          a cycle ahead and taken
-end-record queue                                        from a register in
-                                                        bng_sched
-==================================  ========  ========  ========================
++------------------------------------+-----------+----------+--------------------------+
+| Path                               | Before    | After    | Fix                      |
++====================================+===========+==========+==========================+
+| paddr_i through the GO and ABORT   | -426.6 ps | passes   | go, abort and discard    |
+| decode, scheduler start and stop,  |           |          | registered in bng_top    |
+| to the end-record queue            |           |          | between bng_regs and     |
+|                                    |           |          | bng_sched                |
++------------------------------------+-----------+----------+--------------------------+
+| paddr_i through the GO decode to   | -79.3 ps  | passes   | same register stage      |
+| the pending shadow enables         |           |          |                          |
++------------------------------------+-----------+----------+--------------------------+
+| s_axis_tvalid_i through            | -75.2 ps  | passes   | fill_start_o built as a  |
+| fill_start_o, the scheduler start  |           |          | short cone of its own in |
+| and stop, to the end-record queue  |           |          | bng_ingress              |
++------------------------------------+-----------+----------+--------------------------+
+| paddr_i through the read decode    | -307.2 ps | passes   | decode, checks and read  |
+| and mux to prdata_o                |           |          | data registered in the   |
+|                                    |           |          | APB setup phase          |
++------------------------------------+-----------+----------+--------------------------+
+| s_axis_tuser_i through the         | -36.8 ps  | passes   | occasion start decided a |
+| occasion start and stop to the     |           |          | cycle ahead and taken    |
+| end-record queue                   |           |          | from a register in       |
+|                                    |           |          | bng_sched                |
++------------------------------------+-----------+----------+--------------------------+
 
 The GO register stage makes GO, ABORT and DISCARD take effect one cycle after
 the APB access. The shadow copy still holds the configuration of the GO
@@ -898,24 +903,24 @@ layout took to reach a step and the figures of the flow's global-route
 report (5_global_route.rpt), which times both corners in one session with
 parasitics estimated from the global routes.
 
-==========================  ===========  ===========
-Figure                      bng_sched    bng_ratrec
-==========================  ===========  ===========
-cells after synthesis       28,763       46,737
-synthesis                   3 min        4 min
-placement and clock tree    16 min       28 min
-global routing              27 min       45 min
-setup slack, global routes  +203.6 ps    +661.8 ps
-hold slack, global routes   +29.2 ps     +31.7 ps
-first detailed routing      57 min,      1 h 55 min,
-iteration                   8,356        14,113
-                            violations   violations
-peak memory, detailed       8.9 GB       14.1 GB
-routing                     (iteration   (iteration
-                            0)           0)
-state when written          finished     stopped in
-                                         iteration 1
-==========================  ===========  ===========
+================================  ===========  ===========
+Figure                            bng_sched    bng_ratrec
+================================  ===========  ===========
+cells after synthesis             28,763       46,737
+synthesis                         3 min        4 min
+placement and clock tree          16 min       28 min
+global routing                    27 min       45 min
+setup slack, global routes        +203.6 ps    +661.8 ps
+hold slack, global routes         +29.2 ps     +31.7 ps
+first detailed routing iteration  57 min,      1 h 55 min,
+                                  8,356        14,113
+                                  violations   violations
+peak memory, detailed routing     8.9 GB       14.1 GB
+                                  (iteration   (iteration
+                                  0)           0)
+state when written                finished     stopped in
+                                               iteration 1
+================================  ===========  ===========
 
 The detailed router of bng_ratrec was stopped three times. The first run was
 killed by the kernel when the machine ran out of memory, at 20 percent of its
@@ -971,26 +976,25 @@ because it is the logic of a larger unit outside its sub-units. The cell
 counts are those of the make synth VARIANT=scan run of section 3.2, for one
 core, except for bng_chanbuf, whose count is from make synth TOP=bng_chanbuf.
 
-===========================  =======  =========================================
-Logic                        Cells    Reason
-===========================  =======  =========================================
-bng_chanbuf without its      2,002    laid out only through bng_chanbuf_llr
-sub-units                             and bng_chanbuf_setup
-bng_sc_leaf without its      42,180   laid out only through bng_sc_order and
-sub-units                             bng_sc_reduce
-bng_list without its         10,754   laid out only through bng_list_sort
-sub-units
-bng_psum                     72,966   above 60,000 cells in make synth
-                                      TOP=bng_psum, no sub-units
-bng_sc_lanes without its     7,280    laid out only through one
-sub-units                             bng_sc_lane_copy and one bng_sc_lane_fg
-seven more stage copies and  298,198  the same modules as the one laid out
-f/g crossbars
-bng_sc_ctrl, bng_crc and     all      laid out for one core, the second core
-the rest of the second core           is the same RTL
-bng_top without its units    19       the GO register stage and the reset
-                                      synchronizer
-===========================  =======  =========================================
+====================================================  =======  =====================================
+Logic                                                 Cells    Reason
+====================================================  =======  =====================================
+bng_chanbuf without its sub-units                     2,002    laid out only through bng_chanbuf_llr
+                                                               and bng_chanbuf_setup
+bng_sc_leaf without its sub-units                     42,180   laid out only through bng_sc_order
+                                                               and bng_sc_reduce
+bng_list without its sub-units                        10,754   laid out only through bng_list_sort
+bng_psum                                              72,966   above 60,000 cells in make synth
+                                                               TOP=bng_psum, no sub-units
+bng_sc_lanes without its sub-units                    7,280    laid out only through one
+                                                               bng_sc_lane_copy and one
+                                                               bng_sc_lane_fg
+seven more stage copies and f/g crossbars             298,198  the same modules as the one laid out
+bng_sc_ctrl, bng_crc and the rest of the second core  all      laid out for one core, the second
+                                                               core is the same RTL
+bng_top without its units                             19       the GO register stage and the reset
+                                                               synchronizer
+====================================================  =======  =====================================
 
 5. Untimed Paths and Limits
 ===========================

@@ -527,115 +527,143 @@ low.
 
 The table below gives the outcome wherever two requests meet on one resource.
 
-==============================================  ===============================================
-Requests                                        Outcome
-==============================================  ===============================================
-counter write and increment, same cycle         the counter holds the increment
-counter at 2^32 - 1 and an increment            the counter stays at 2^32 - 1
-IRQ_STATUS write of 1 and a new event of that   the bit stays set
-bit, same cycle
-IRQ_STATUS write and a change of the            no effect on the bit, which follows the
-WATERMARK level                                 unread count one cycle later (section 3.1)
-read of a register that changes during the      the value at the end of the setup phase is
-transfer                                        returned
-GO or CTRL write and the next APB transfer      a read in the directly following transfer
-                                                returns STATUS, OCCASION and GO_FULL from
-                                                before the write (STATUS.HALTED excepted,
-                                                which follows CTRL.HALT at once), and the
-                                                transfer after it
-                                                returns them with the write's effect. A GO in
-                                                the directly following transfer is judged
-                                                against a GO_FULL that already counts the
-                                                first GO (section 3)
-APB transfer not completed when reset is        held with pready_o low, completes at the fourth
-applied, or whose setup phase ends by the       rising edge after rst_ni rises with its usual
-third rising edge after rst_ni rises            effect (section 2)
-two cores complete in the same cycle            core 0's result is queued first
-GO and TLAST for the same buffer, same cycle    the fill completes, and the pending occasion
-                                                starts on it in a later cycle
-GO while a GO is pending                        the pending GO is cancelled, its end record
-                                                queued after the running occasion's
-GO with REUSE for a buffer that is not          a first beat accepted by the second cycle after
-filling, and a first beat for that buffer       the access phase of the GO wins. The fill
-                                                starts, and the occasion starts after its TLAST
-                                                and consumes it. A later first beat waits while
-                                                the occasion searches the old contents
-firmware writes RING_RD while the DMA advances  both take effect, and the unread count uses the
-RING_WR                                         new values in the next cycle and WATERMARK in the
-                                                cycle after. The write is checked against
-                                                RING_WR as section 3 gives
-RING_RD or RING_WATERMARK write and the next    a read of IRQ_STATUS in the directly following
-APB transfer                                    transfer returns WATERMARK from before the
-                                                write, and the transfer after it returns the
-                                                new level (section 3.1)
-RING_BASE or RING_SIZE write and a result       the write is judged in its access cycle. If
-arriving at the DMA                             it is accepted, the result goes to the new ring.
-                                                A result taken in the access cycle itself may
-                                                count as waiting or not (the order is free),
-                                                and RING_WR and the burst address always
-                                                follow the ring the record went to
-APB write to a live register after GO           the pending set holds the values before the
-                                                write. APB carries one transfer at a time, so
-                                                the two cannot meet in one cycle
-a first beat in the cycle a buffer is released  the beat is accepted at the earliest in the
-                                                cycle after the release
-ABORT and GO in consecutive writes              the abort applies to the occasions that exist
-                                                before the GO, and the GO becomes pending
-DISCARD of a buffer that is filling or owned    ignored, except that a hold is released. A
-                                                DISCARDn that acts in the cycle a first beat
-                                                for buffer n is accepted is ignored too, and
-                                                the fill continues
-GO without REUSE for a held buffer              the hold is released, and the GO waits for a
-                                                new fill
-scan occasion ends with SCAN_LIMIT while a GO   the buffer is not held, and the GO waits for a
-without REUSE for its buffer is pending         new fill
-GO start or ABORT after the 96th decode of a    the end record is unchanged, SCAN_LIMIT when
-scan occasion                                   positions remain, never ABANDONED or ABORTED
-ABORT in the cycle a pending occasion could     the pending GO is cancelled. It does not start,
-start                                           its buffer keeps its valid flag, and its end
-                                                record has CANCELLED
-ABORT in the cycle a decided start takes        the start stands. The occasion it replaced
-effect, which is the ABORT whose access phase   ends with ABANDONED, and the new occasion ends
-follows the accepted TLAST of the pending       with ABORTED before it issues a job, every job
-GO's buffer by one cycle                        skipped and its buffer consumed. An ABORT whose
-                                                access phase is in the TLAST cycle or earlier
-                                                cancels the pending GO as in the row above
-GO in the cycle a decided start takes           the start stands, the new occasion consumes its
-effect, which is the GO whose access phase      buffer, and the occasion it replaced ends with
-follows the accepted TLAST of the pending       ABANDONED. The GO then becomes pending behind
-GO's buffer by one cycle                        the new occasion. A GO whose access phase is in
-                                                the TLAST cycle or earlier cancels the pending
-                                                GO, whose buffer keeps its valid flag
-ABORT, or a GO whose occasion starts, in the    a job whose hand-off to rate recovery completes
-cycle the running occasion hands a job to rate  in that cycle is decoded and reported. ABORTED
-recovery                                        or ABANDONED is set only when a job is left
-                                                unissued after that cycle
-HALT write and a burst ready to start           every record whose burst the DMA has started
-                                                by the access cycle is written, at most four.
-                                                With AWREADY high, their addresses are offered
-                                                one per cycle. No other burst starts while
-                                                HALT is set, although results are still
-                                                queued and counted (section 5.5)
-DISCARDn and the TLAST of a fill into buffer    the discard acts in the cycle after its access
-n                                               phase. A TLAST accepted in that cycle or later
-                                                leaves the buffer valid, and an earlier one is
-                                                discarded. A DISCARDn that acts in the cycle a
-                                                pending occasion's start on buffer n is
-                                                decided has no effect, and the occasion starts
-                                                on the fill
-GO without REUSE for valid buffer n, and        the occasion starts on the fill, and the
-DISCARDn in the directly following transfer     discard has no effect. A DISCARDn in the
-                                                transfer directly before the GO clears the
-                                                valid flag first, and the GO waits for a new
-                                                fill
-first beat held by the valid flag of buffer     the beat is accepted in the second cycle after
-n, and DISCARDn                                 the access phase of the DISCARDn
-DISCARDn in the cycle an occasion on buffer n   the hold does not begin, and the buffer is
-ends with SCAN_LIMIT                            released once rate recovery no longer reads
-                                                it. A DISCARDn one cycle earlier is ignored,
-                                                because the buffer is owned, and the hold
-                                                begins
-==============================================  ===============================================
++------------------------------------------------+-------------------------------------------------+
+| Requests                                       | Outcome                                         |
++================================================+=================================================+
+| counter write and increment, same cycle        | the counter holds the increment                 |
++------------------------------------------------+-------------------------------------------------+
+| counter at 2^32 - 1 and an increment           | the counter stays at 2^32 - 1                   |
++------------------------------------------------+-------------------------------------------------+
+| IRQ_STATUS write of 1 and a new event of that  | the bit stays set                               |
+| bit, same cycle                                |                                                 |
++------------------------------------------------+-------------------------------------------------+
+| IRQ_STATUS write and a change of the WATERMARK | no effect on the bit, which follows the unread  |
+| level                                          | count one cycle later (section 3.1)             |
++------------------------------------------------+-------------------------------------------------+
+| read of a register that changes during the     | the value at the end of the setup phase is      |
+| transfer                                       | returned                                        |
++------------------------------------------------+-------------------------------------------------+
+| GO or CTRL write and the next APB transfer     | a read in the directly following transfer       |
+|                                                | returns STATUS, OCCASION and GO_FULL from       |
+|                                                | before the write (STATUS.HALTED excepted, which |
+|                                                | follows CTRL.HALT at once), and the transfer    |
+|                                                | after it returns them with the write's effect.  |
+|                                                | A GO in the directly following transfer is      |
+|                                                | judged against a GO_FULL that already counts    |
+|                                                | the first GO (section 3)                        |
++------------------------------------------------+-------------------------------------------------+
+| APB transfer not completed when reset is       | held with pready_o low, completes at the fourth |
+| applied, or whose setup phase ends by the      | rising edge after rst_ni rises with its usual   |
+| third rising edge after rst_ni rises           | effect (section 2)                              |
++------------------------------------------------+-------------------------------------------------+
+| two cores complete in the same cycle           | core 0's result is queued first                 |
++------------------------------------------------+-------------------------------------------------+
+| GO and TLAST for the same buffer, same cycle   | the fill completes, and the pending occasion    |
+|                                                | starts on it in a later cycle                   |
++------------------------------------------------+-------------------------------------------------+
+| GO while a GO is pending                       | the pending GO is cancelled, its end record     |
+|                                                | queued after the running occasion's             |
++------------------------------------------------+-------------------------------------------------+
+| GO with REUSE for a buffer that is not         | a first beat accepted by the second cycle after |
+| filling, and a first beat for that buffer      | the access phase of the GO wins. The fill       |
+|                                                | starts, and the occasion starts after its TLAST |
+|                                                | and consumes it. A later first beat waits while |
+|                                                | the occasion searches the old contents          |
++------------------------------------------------+-------------------------------------------------+
+| firmware writes RING_RD while the DMA advances | both take effect, and the unread count uses the |
+| RING_WR                                        | new values in the next cycle and WATERMARK in   |
+|                                                | the cycle after. The write is checked against   |
+|                                                | RING_WR as section 3 gives                      |
++------------------------------------------------+-------------------------------------------------+
+| RING_RD or RING_WATERMARK write and the next   | a read of IRQ_STATUS in the directly following  |
+| APB transfer                                   | transfer returns WATERMARK from before the      |
+|                                                | write, and the transfer after it returns the    |
+|                                                | new level (section 3.1)                         |
++------------------------------------------------+-------------------------------------------------+
+| RING_BASE or RING_SIZE write and a result      | the write is judged in its access cycle. If it  |
+| arriving at the DMA                            | is accepted, the result goes to the new ring. A |
+|                                                | result taken in the access cycle itself may     |
+|                                                | count as waiting or not (the order is free),    |
+|                                                | and RING_WR and the burst address always follow |
+|                                                | the ring the record went to                     |
++------------------------------------------------+-------------------------------------------------+
+| APB write to a live register after GO          | the pending set holds the values before the     |
+|                                                | write. APB carries one transfer at a time, so   |
+|                                                | the two cannot meet in one cycle                |
++------------------------------------------------+-------------------------------------------------+
+| a first beat in the cycle a buffer is released | the beat is accepted at the earliest in the     |
+|                                                | cycle after the release                         |
++------------------------------------------------+-------------------------------------------------+
+| ABORT and GO in consecutive writes             | the abort applies to the occasions that exist   |
+|                                                | before the GO, and the GO becomes pending       |
++------------------------------------------------+-------------------------------------------------+
+| DISCARD of a buffer that is filling or owned   | ignored, except that a hold is released. A      |
+|                                                | DISCARDn that acts in the cycle a first beat    |
+|                                                | for buffer n is accepted is ignored too, and    |
+|                                                | the fill continues                              |
++------------------------------------------------+-------------------------------------------------+
+| GO without REUSE for a held buffer             | the hold is released, and the GO waits for a    |
+|                                                | new fill                                        |
++------------------------------------------------+-------------------------------------------------+
+| scan occasion ends with SCAN_LIMIT while a GO  | the buffer is not held, and the GO waits for a  |
+| without REUSE for its buffer is pending        | new fill                                        |
++------------------------------------------------+-------------------------------------------------+
+| GO start or ABORT after the 96th decode of a   | the end record is unchanged, SCAN_LIMIT when    |
+| scan occasion                                  | positions remain, never ABANDONED or ABORTED    |
++------------------------------------------------+-------------------------------------------------+
+| ABORT in the cycle a pending occasion could    | the pending GO is cancelled. It does not start, |
+| start                                          | its buffer keeps its valid flag, and its end    |
+|                                                | record has CANCELLED                            |
++------------------------------------------------+-------------------------------------------------+
+| ABORT in the cycle a decided start takes       | the start stands. The occasion it replaced ends |
+| effect, which is the ABORT whose access phase  | with ABANDONED, and the new occasion ends with  |
+| follows the accepted TLAST of the pending GO's | ABORTED before it issues a job, every job       |
+| buffer by one cycle                            | skipped and its buffer consumed. An ABORT whose |
+|                                                | access phase is in the TLAST cycle or earlier   |
+|                                                | cancels the pending GO as in the row above      |
++------------------------------------------------+-------------------------------------------------+
+| GO in the cycle a decided start takes effect,  | the start stands, the new occasion consumes its |
+| which is the GO whose access phase follows the | buffer, and the occasion it replaced ends with  |
+| accepted TLAST of the pending GO's buffer by   | ABANDONED. The GO then becomes pending behind   |
+| one cycle                                      | the new occasion. A GO whose access phase is in |
+|                                                | the TLAST cycle or earlier cancels the pending  |
+|                                                | GO, whose buffer keeps its valid flag           |
++------------------------------------------------+-------------------------------------------------+
+| ABORT, or a GO whose occasion starts, in the   | a job whose hand-off to rate recovery completes |
+| cycle the running occasion hands a job to rate | in that cycle is decoded and reported. ABORTED  |
+| recovery                                       | or ABANDONED is set only when a job is left     |
+|                                                | unissued after that cycle                       |
++------------------------------------------------+-------------------------------------------------+
+| HALT write and a burst ready to start          | every record whose burst the DMA has started by |
+|                                                | the access cycle is written, at most four. With |
+|                                                | AWREADY high, their addresses are offered one   |
+|                                                | per cycle. No other burst starts while HALT is  |
+|                                                | set, although results are still queued and      |
+|                                                | counted (section 5.5)                           |
++------------------------------------------------+-------------------------------------------------+
+| DISCARDn and the TLAST of a fill into buffer n | the discard acts in the cycle after its access  |
+|                                                | phase. A TLAST accepted in that cycle or later  |
+|                                                | leaves the buffer valid, and an earlier one is  |
+|                                                | discarded. A DISCARDn that acts in the cycle a  |
+|                                                | pending occasion's start on buffer n is decided |
+|                                                | has no effect, and the occasion starts on the   |
+|                                                | fill                                            |
++------------------------------------------------+-------------------------------------------------+
+| GO without REUSE for valid buffer n, and       | the occasion starts on the fill, and the        |
+| DISCARDn in the directly following transfer    | discard has no effect. A DISCARDn in the        |
+|                                                | transfer directly before the GO clears the      |
+|                                                | valid flag first, and the GO waits for a new    |
+|                                                | fill                                            |
++------------------------------------------------+-------------------------------------------------+
+| first beat held by the valid flag of buffer n, | the beat is accepted in the second cycle after  |
+| and DISCARDn                                   | the access phase of the DISCARDn                |
++------------------------------------------------+-------------------------------------------------+
+| DISCARDn in the cycle an occasion on buffer n  | the hold does not begin, and the buffer is      |
+| ends with SCAN_LIMIT                           | released once rate recovery no longer reads it. |
+|                                                | A DISCARDn one cycle earlier is ignored,        |
+|                                                | because the buffer is owned, and the hold       |
+|                                                | begins                                          |
++------------------------------------------------+-------------------------------------------------+
 
 7. Records
 ==========

@@ -314,23 +314,23 @@ prints the scale trials of section 3.2.
 The table below gives, for each step of the chain, whether the check uses
 py3gpp 0.6.0 or lines of its own written from TS 38.212.
 
-=================================  ====================================================
-Step                               Reference in the checks
-=================================  ====================================================
-CRC24C, 24 ones and RNTI mask      py3gpp nrCRCEncode over 24 ones and the payload
-N and rate-matching mode           own lines, TS 38.212, sections 5.3.1 and 5.4.1.2
-frozen set without exclusions      py3gpp generate_5g_ranking inside nrPolarEncode
-frozen set with puncturing or      own lines on the py3gpp reliability sequence,
-shortening                         handed to nrPolarEncode in place of its ranking
-input-bit interleaving, encoding   py3gpp nrPolarEncode with iil at n_max = log2 N
-sub-block interleaver              py3gpp subblock_interleaving
-repetition                         py3gpp nrRateMatchPolar
-puncturing and shortening          own lines, bit selection of section 5.4.1.2
-peer decoder                       py3gpp nrRateRecoverPolar (repetitions added) and
-                                   nrPolarDecode (SC, N = 512)
-fixed-point CA-SCL decoder         own lines of ``dv/py/check_scl.py`` from the algorithm
-                                   document, compared through the DPI functions
-=================================  ====================================================
+========================================  ====================================================
+Step                                      Reference in the checks
+========================================  ====================================================
+CRC24C, 24 ones and RNTI mask             py3gpp nrCRCEncode over 24 ones and the payload
+N and rate-matching mode                  own lines, TS 38.212, sections 5.3.1 and 5.4.1.2
+frozen set without exclusions             py3gpp generate_5g_ranking inside nrPolarEncode
+frozen set with puncturing or shortening  own lines on the py3gpp reliability sequence,
+                                          handed to nrPolarEncode in place of its ranking
+input-bit interleaving, encoding          py3gpp nrPolarEncode with iil at n_max = log2 N
+sub-block interleaver                     py3gpp subblock_interleaving
+repetition                                py3gpp nrRateMatchPolar
+puncturing and shortening                 own lines, bit selection of section 5.4.1.2
+peer decoder                              py3gpp nrRateRecoverPolar (repetitions added) and
+                                          nrPolarDecode (SC, N = 512)
+fixed-point CA-SCL decoder                own lines of ``dv/py/check_scl.py`` from the algorithm
+                                          document, compared through the DPI functions
+========================================  ====================================================
 
 The reliability sequence, sub-block pattern and input-bit interleaver pattern
 of the model are written by ``model/gen_tables.py`` from py3gpp, and the CRC
