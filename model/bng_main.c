@@ -451,9 +451,9 @@ static int cmd_latency(void) {
          "section 6.\n\n");
 
   latency_rule('=');
-  printf("%-5s  %-27s  %s\n", "", "plain SC", "fast leaves");
-  printf("%-5s  %s  %s\n", "", "---------------------------",
-         "---------------------------------------------------------------------");
+  printf("%-5s  %-30s  %s\n", "code", "plain SC", "fast leaves");
+  printf("-----  ------------------------------  "
+         "----------------------------------------------------------------------\n");
   printf("%5s", "K");
   const char *names[13] = {"steps", "cycles", "rounds", "leaves", "steps", "cycles", "rounds",
                            "leaves", "rate0", "single", "rep", "rate1", "spc"};
