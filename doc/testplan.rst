@@ -453,7 +453,7 @@ go_at_start         a reuse GO for the running buffer against the TLAST that let
                     earlier one must leave it started and then abandoned before its
                     first job, its buffer consumed. The running occasion ends
                     ABANDONED and the reuse occasion matches the model
-latency             occasion latency, four occasions of 48 N = 512 decodes
+latency             occasion latency, five occasions of 48 N = 512 decodes
 both_finish         two AL 4 candidates at E = 512 and 128 LLRs per CCE, each a
                     detection, with payloads of 140 and 95, 139 and 94, and 120
                     and 61 bits. Core 1 decodes the smaller payload and starts
@@ -470,9 +470,9 @@ both_finish         two AL 4 candidates at E = 512 and 128 LLRs per CCE, each a
 
 The latency test measures the cycles from the completion of the GO write to
 the write response of the end record and prints MET or MISS against the
-required 13,000 cycles. A miss is reported and does not fail the test, but a
-wrong record does, and so does an occasion whose figure cannot be measured.
-Its occasions are the following:
+required 13,000 cycles. A miss is an error and fails the test, as do a wrong
+record and an occasion whose figure cannot be measured. Its occasions are the
+following:
 
 * Noise at A = 140, 48 AL 4 candidates at E = 512, so decodes may end early.
 * Codewords at A = 140, and then at A = 100, that are correct except for the
@@ -486,11 +486,23 @@ Its occasions are the following:
 * 32 AL 16 decodes at E = 2,048 and 16 AL 4 decodes at E = 512, all failing
   at the last leaf, which shows whether rate recovery at 8 LLRs per cycle
   keeps both cores fed.
+* 48 AL 16 candidates at E = 2,048 and A = 140 with distinct first CCEs, the
+  occasion that rate recovery bounds. One codeword that fails at the last
+  leaf repeats every 512 LLRs across the CORESET. Candidates 10 to 38 start at
+  CCEs 0 to 112 in steps of 4 and read it whole. The others start at CCEs 2
+  to 74 in steps of 4 and read it rotated. Under the two-ended dispatch
+  (Bingen-SCL Interface, section 5.2) core 0 issues upwards from candidate 0
+  and core 1 downwards from candidate 47, so the last jobs of the two cores
+  are adjacent candidates. Both fail at the last leaf whenever core 0 issues
+  at least 11 jobs and core 1 at least 10. The model confirms the late
+  failure for candidates 10 to 38, as above, and finds no decode of the
+  occasion detected.
 
 The testbench also runs parts of the latency test alone: latency_late runs
-the two occasions of codewords failing at the last leaf, and latency_al16 the
-AL 16 occasion (make test-top-latency_late and make test-top-latency_al16).
-They are not in make test, because latency runs them.
+the two occasions of codewords failing at the last leaf, latency_al16 the
+occasion of 32 AL 16 decodes and latency_rr the occasion that rate recovery
+bounds (make test-top-latency_late, make test-top-latency_al16 and make
+test-top-latency_rr). They are not in make test, because latency runs them.
 
 4. Core Tests
 =============

@@ -143,6 +143,7 @@ class bng_top_tests;
       "latency":         t_latency();
       "latency_al16":    t_latency_al16();
       "latency_late":    t_latency_late();
+      "latency_rr":      t_latency_rr();
       "two_cores":       t_two_cores();
       "merge_levels":    t_merge_levels();
       "new_both_busy":   t_new_both_busy();
@@ -1341,7 +1342,8 @@ class bng_top_tests;
   // ==========================================================================
 
   // The figure runs from the cycle the GO write completes to the cycle the
-  // write response of the end record is taken, which is the last record.
+  // write response of the end record is taken, which is the last record. A
+  // figure above RequiredLatency is an error.
   task automatic report_latency(string what, bng_expect occ);
     int unsigned counts = occ.end_seen[BNG_END_W_COUNTS];
     int decodes = (counts & BNG_END_DECODES_MASK) >> BNG_END_DECODES_SHIFT;
@@ -1357,6 +1359,9 @@ class bng_top_tests;
     verdict = cycles <= longint'(RequiredLatency) ? "MET" : "MISS";
     $display("LATENCY %s: %0d decodes (%0d ended early) on %0d cores, GO to the last write response %0d cycles, requirement %0d: %s",
              what, decodes, early, fw.cores, cycles, RequiredLatency, verdict);
+    if (cycles > longint'(RequiredLatency))
+      bng_log::error($sformatf("LATENCY %s: %0d cycles from GO to the last write response, above the required %0d",
+                               what, cycles, RequiredLatency));
   endtask
 
   task automatic latency_setup();
@@ -1377,39 +1382,53 @@ class bng_top_tests;
     report_latency(what, occ);
   endtask
 
-  // Each codeword is correct except for the CRC bit decided last. The model
-  // must find that the same codewords without the inverted bit are detected
-  // after exactly as many selection rounds as the late ones fail, so no
-  // decode of the occasion can end before its last leaf. Returns 0, and the
-  // figure is not measured, when that does not hold.
+  // A late codeword is correct except for the CRC bit decided last. The model
+  // must find that the same codeword without the inverted bit is detected
+  // after exactly as many selection rounds as the late one fails, so no decode
+  // of a candidate marked late can end before its last leaf. No decode of the
+  // occasion may be detected. Returns 0, and the figure is not measured, when
+  // that does not hold.
+  function bit confirm_late(string what, bng_occ_cfg cfg, bng_image image, bng_image clean,
+                            bit late[NUM_CAND]);
+    bng_expect late_occ = new(0, 0, cfg, image, fill_len(image), 0);
+    bng_expect clean_occ = new(0, 0, cfg, clean, fill_len(clean), 0);
+    int checked = 0;
+    int wrong = 0;
+
+    late_occ.predict();
+    clean_occ.predict();
+    for (int j = 0; j < late_occ.jobs; j++) begin
+      bit last_leaf;
+      if (late_occ.invalid[j] != 0) continue;
+      last_leaf = !late_occ.detected[j] && clean_occ.detected[j] && late_occ.rounds[j] == clean_occ.rounds[j];
+      if (late[late_occ.cand[j]]) checked++;
+      if (late_occ.detected[j] || (late[late_occ.cand[j]] && !last_leaf)) begin
+        if (wrong == 0)
+          bng_log::note($sformatf("candidate %0d size %0d, late %0d: detected %0d after %0d rounds, clean %0d after %0d",
+                                  late_occ.cand[j], late_occ.size[j], late[late_occ.cand[j]], late_occ.detected[j],
+                                  late_occ.rounds[j], clean_occ.detected[j], clean_occ.rounds[j]));
+        wrong++;
+      end
+    end
+
+    if (checked == 0)
+      bng_log::error($sformatf("LATENCY %s: not measured, no decode carries a late codeword", what));
+    else if (wrong != 0)
+      bng_log::error($sformatf("LATENCY %s: not measured, %0d of %0d decodes are detected or do not fail at their last leaf in the model",
+                               what, wrong, late_occ.predicted_decodes()));
+    return checked != 0 && wrong == 0;
+  endfunction
+
+  // Late codewords for the candidates in cands, every decode checked
   function bit place_late(string what, bng_occ_cfg cfg, bng_image image, int cands[$], int seed);
     bng_image clean = new(image.llr.size());
-    bng_expect late_occ;
-    bng_expect clean_occ;
-    int wrong = 0;
+    bit late[NUM_CAND] = '{default: 1'b1};
     clean.llr = image.llr;
     foreach (cands[k]) begin
       image.place_cand(cfg, cands[k], 0, RntiUe, seed + k, 0.0, JobNoiseless | JobLateCrc);
       clean.place_cand(cfg, cands[k], 0, RntiUe, seed + k, 0.0, JobNoiseless);
     end
-    late_occ = new(0, 0, cfg, image, fill_len(image), 0);
-    clean_occ = new(0, 0, cfg, clean, fill_len(clean), 0);
-    late_occ.predict();
-    clean_occ.predict();
-    for (int j = 0; j < late_occ.jobs; j++) begin
-      if (late_occ.invalid[j] != 0) continue;
-      if (late_occ.detected[j] || !clean_occ.detected[j] || late_occ.rounds[j] != clean_occ.rounds[j]) begin
-        if (wrong == 0)
-          bng_log::note($sformatf("late codeword of candidate %0d size %0d: detected %0d after %0d rounds, clean %0d after %0d",
-                                  late_occ.cand[j], late_occ.size[j], late_occ.detected[j],
-                                  late_occ.rounds[j], clean_occ.detected[j], clean_occ.rounds[j]));
-        wrong++;
-      end
-    end
-    if (wrong != 0)
-      bng_log::error($sformatf("LATENCY %s: not measured, %0d of %0d decodes do not fail at their last leaf in the model",
-                               what, wrong, late_occ.predicted_decodes()));
-    return wrong == 0;
+    return confirm_late(what, cfg, image, clean, late);
   endfunction
 
   // 48 N = 512 decodes of noise at A = 140, so most end early: AL 4
@@ -1458,12 +1477,54 @@ class bng_top_tests;
     if (place_late(what, cfg, image, cands, 600)) latency_run(what, cfg, image, 1);
   endtask
 
+  // 48 distinct AL 16 decodes at E = 2,048, bound by rate recovery. At E = 4N
+  // a codeword repeats every 512 LLRs (4 CCEs), so one late codeword repeated
+  // over the whole CORESET is read whole by the 29 candidates whose first CCE
+  // is a multiple of 4. The other 19 read it rotated by 2 CCEs, which is no
+  // codeword. Core 0 issues from candidate 0 upwards and core 1 from 47
+  // downwards, so the last jobs of the two cores are adjacent candidates. The
+  // rotated candidates take both ends of the order (0 to 9 and 39 to 47), so
+  // both last jobs are late ones whenever core 0 issues at least 11 jobs and
+  // core 1 at least 10.
+  task automatic latency_rr(int buffer);
+    bng_occ_cfg cfg = cfg_base(128, 128);
+    bng_image image = new(cfg.n_cce * cfg.cce_llrs);
+    bng_image clean = new(image.llr.size());
+    bit late[NUM_CAND];
+    int rotated = 0;
+    int period;
+    string what = "rate recovery bound, 48 x AL 16 at E=2048, late CRC failure, A=140";
+
+    cfg.sizes = '{140, 140, 140, 140};
+    for (int i = 0; i < NUM_CAND; i++) begin
+      late[i] = i >= 10 && i < 39;
+      if (late[i]) begin
+        cfg.set_cand(i, 4 * (i - 10), 4, 'b0001);
+      end else begin
+        cfg.set_cand(i, 4 * rotated + 2, 4, 'b0001);
+        rotated++;
+      end
+    end
+
+    // Candidate 10 starts at CCE 0, and its codeword is copied on to the end
+    image.place_cand(cfg, 10, 0, RntiUe, 700, 0.0, JobNoiseless | JobLateCrc);
+    clean.place_cand(cfg, 10, 0, RntiUe, 700, 0.0, JobNoiseless);
+    period = cfg.e(10);
+    for (int k = period; k < image.llr.size(); k++) begin
+      image.llr[k] = image.llr[k - period];
+      clean.llr[k] = clean.llr[k - period];
+    end
+
+    if (confirm_late(what, cfg, image, clean, late)) latency_run(what, cfg, image, buffer);
+  endtask
+
   task automatic t_latency();
     latency_setup();
     latency_noise();
     latency_late(140, 1);
     latency_late(100, 0);
     latency_al16();
+    latency_rr(0);
   endtask
 
   task automatic t_latency_late();
@@ -1475,6 +1536,11 @@ class bng_top_tests;
   task automatic t_latency_al16();
     latency_setup();
     latency_al16();
+  endtask
+
+  task automatic t_latency_rr();
+    latency_setup();
+    latency_rr(0);
   endtask
 
   // ==========================================================================

@@ -10,8 +10,8 @@ TOP_REGS  := $(TOP_BUILD)/bng_regs.svh
 
 # Tests run by make test-top, each also by name (make test-top-<name>). A
 # run named <test>@<seed> takes that seed instead of SEED. The latency test
-# prints MISS against the requirement without failing, but fails on a wrong
-# record or on a figure it cannot measure.
+# fails on a figure above the requirement, on a wrong record and on a figure
+# it cannot measure.
 TOP_TESTS := single multi none rnti_slots dup_rnti merge_share invalid saturated \
              payload_sizes big_e rm_boundary random stale_fill abandon_idle all_invalid \
              abort_first rego_fill new_mid_search go_go_go small_ring ring_full axi_error \
