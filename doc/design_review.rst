@@ -118,7 +118,8 @@ own name (Bingen-SCL Test Plan, sections 2 to 4).
      - medium
      - Two-ended dispatch alternates long and short recoveries. The remaining
        limit is documented.
-     - test-top latency (AL 16 occasion at E = 2,048), result reported
+     - test-top latency (32 AL 16 decodes at E = 2,048, and 48 distinct AL 16
+       decodes that rate recovery bounds), failing above 13,000 cycles
 
 2. Second Review
 ================

@@ -386,9 +386,8 @@ cycle in which the accumulators or the rank registers of bng_sc_order are
 loaded, and reads the deltas from those registers while the request is offered
 (Bingen-SCL Decoder Core, section 4). bng_list takes such a request in the
 cycle it is first offered, so no cycle is added. make core-cycles gives 421
-cycles start to start at N = 512 and A = 140, and make test-top-latency 9,003
-to 11,127 cycles for its four occasions, the same figures as before the
-change. The active lanes of a first round are registered with it, so the
+cycles start to start at N = 512 and A = 140, and make test-top-latency gives
+the same occasion figures as before the change. The active lanes of a first round are registered with it, so the
 change adds no path from an input to an output of bng_sc_leaf.
 
 In bng_dma the ring pointers wrap when the incremented index equals

@@ -150,7 +150,7 @@ Model, section 7.
 | BLER gap, A = 140, E = 512 | at most 0.25 dB | -0.004 dB | `make bler` |
 | BLER gap, A = 140, E = 1,024 | at most 0.25 dB | 0.011 dB | `make bler` |
 | BLER gap, A = 140, E = 2,048 | at most 0.25 dB | 0.014 dB | `make bler` |
-| Occasion latency, 48 N = 512 decodes failing CRC, GO to last record | at most 13,000 cycles | 10,272 (A = 140) and 8,184 (A = 100) failing at the last leaf, 9,003 on noise at A = 140, 11,127 with 32 AL 16 decodes | `make test-top-latency` |
+| Occasion latency, 48 N = 512 decodes failing CRC, GO to last record | at most 13,000 cycles | 12,981 with 48 distinct AL 16 decodes at E = 2,048 and A = 140, bound by rate recovery, 10,272 (A = 140) and 8,184 (A = 100) failing at the last leaf, 9,003 on noise at A = 140, 11,127 with 32 AL 16 decodes. A figure above 13,000 fails the test | `make test-top-latency` |
 | False alarms, ue, A = 140, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | False alarms, ue, A = 40, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue, 1,454,544 cells) and +180.5 ps (scan, 1,431,660 cells), hold +43.2 ps and +38.4 ps with an ideal clock, both at commit 5659c9f | `make synth` |
