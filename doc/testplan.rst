@@ -1433,8 +1433,10 @@ M15    bng_ingress   control   test-top             caught
 M16    bng_ingress   control   test-top             caught
 M17    bng_ingress   data      test-top             caught
 M18    bng_ratrec    control   test-top             caught
+M19    bng_ratrec    data      test-ratrec-cycles   caught by a test written for it
 M20    bng_ratrec    data      test-top             caught
 M21    bng_sched     control   test-top             caught
+M22    bng_sched     control   test-top             caught
 M23    bng_sched     data      test-top             caught
 M24    bng_sched     data      test-top             caught
 M26    bng_regs      data      test-top             caught
@@ -1463,13 +1465,19 @@ caught by the tests written for them (test-crc-lag, AllFlaggedLow, and
 test-core, NoNodeAfterAllFlagged). M41 comes from the probe of section 7.1
 and was not part of the CI run above.
 
-M19 and M22 left the table when the house-style renames of bng_ratrec_code
-and the ue enumerator removed their lines. M19 had survived its first test,
-and the set-up hand-off check written for it stays in test-ratrec-cycles.
-make mutants-draw added M43 and M42 in their place. Their outcomes come from
-``dv/mutants/run.sh --one`` on each row at seed 7, not from the CI run, and
-each was run before main's M41 was merged, under the number the draw gave it
-then (M41 and M40), with the same line and fault. M43 is caught by random@5.
+M19 and M22 were not part of the CI run above. Their outcomes come from
+make mutants with ``MUTANT_IDS="M19 M22"`` at seed 7, in which the unmutated
+tree also ran and passed test-ratrec-cycles and test-top. M19 is caught by
+the set-up hand-off check written for it in test-ratrec-cycles, because a
+waiting job is taken one cycle late. M22 is caught in the single test of
+test-top by the JobSizes assertion of bng_ratrec_code, because the ue
+enumerator offers a job from reset whose fields hold their random initial
+values.
+
+The outcomes of M43 and M42 come from ``dv/mutants/run.sh --one`` on each
+row at seed 7, not from the CI run, and each was run before main's M41 was
+merged, under the number the draw gave it then (M41 and M40), with the same
+line and fault. M43 is caught by random@5.
 M42 survives test-sched-scan and is open, because the check it changes is
 redundant in every reachable state. The start position found at GO never
 lies on an AL without start positions, and the cursor moves only to lower
