@@ -160,7 +160,8 @@ scan_rnti           codewords of random RNTIs at random positions, sizes,
                     searched until the order ends, after which OWNEDn must be
                     clear. Seeds 1 and 2 reach this case on buffer 1, and
                     seeds 17 and 21 on buffer 0, which a later round fills
-                    again. It runs at SEED and at the twelve seeds of random
+                    again. It runs at SEED and at the twelve fixed seeds of
+                    the random test (section 2)
 scan_threshold      one codeword of margin m searched with SCAN_THRESHOLD at m,
                     m + 1, m - 1, 0 and 32,767
 scan_limit          135-CCE CORESET of 259 positions: SCAN_LIMIT, skipped
@@ -1670,34 +1671,40 @@ netlists below are of that commit too, and bng_ingress and bng_ratrec have not
 changed since. Edited and partial runs were made with the variables named.
 Times are wall-clock on this machine while other jobs shared it.
 
-==================================  =============================================
-Run                                 Result
-==================================  =============================================
-make gls-reset, whole netlist       PASS, every output bit known at 109 falling
-                                    edges and every reset value held at the 8
-                                    with rst_ni low, compile 266 s and 15.0 GB,
-                                    simulation 249 s and 5.5 GB
-make gls-reset, whole netlist with  not finished. The compile was stopped at
-RESETN and SETN of the 1,164 flops  14.2 GB when the memory available on the
-of bng_regs tied high (an edited    machine fell below 0.7 GB, and was not
-copy named by GLS_NETLIST)          repeated
-make gls-test, whole netlist        not run, the target estimated 32,661 MB
-                                    against 18,913 MB available and refused
-                                    the build
-make gls-test, bng_ingress netlist  PASS at cycle 1,173 as on the RTL, build
-(1,186 cells) in the RTL of the     641 s and 0.66 GB, run 0.5 s
-rest (GLS_NETLIST and GLS_RTL)
-the same, GLS_MACRO naming the      FAIL, the detection record differs from the
-platform's fakeram model            model
-make gls-test, bng_ingress and      FAIL with the platform's flop models, the
-bng_ratrec netlists (40,432 cells)  occasion writes no end record within
-in the RTL of the rest              52,000 cycles of GO, build 1,042 s and
-                                    1.4 GB, run 78 s
-the same with the flop models of    PASS for single (cycle 1,173), multi,
-``dv/gls/bng_gls_flops.sv``         random, big_e and rm_boundary, the same
-                                    records and cycles as on the RTL, build
-                                    518 s and 1.3 GB, each run under 3 s
-==================================  =============================================
++------------------------------------+-----------------------------------------------+
+| Run                                | Result                                        |
++====================================+===============================================+
+| make gls-reset, whole netlist      | PASS, every output bit known at 109 falling   |
+|                                    | edges and every reset value held at the 8     |
+|                                    | with rst_ni low, compile 266 s and 15.0 GB,   |
+|                                    | simulation 249 s and 5.5 GB                   |
++------------------------------------+-----------------------------------------------+
+| make gls-reset, whole netlist with | not finished. The compile was stopped at 14.2 |
+| RESETN and SETN of the 1,164 flops | GB when the memory available on the machine   |
+| of bng_regs tied high (an edited   | fell below 0.7 GB, and was not repeated       |
+| copy named by GLS_NETLIST)         |                                               |
++------------------------------------+-----------------------------------------------+
+| make gls-test, whole netlist       | not run, the target estimated 32,661 MB       |
+|                                    | against 18,913 MB available and refused the   |
+|                                    | build                                         |
++------------------------------------+-----------------------------------------------+
+| make gls-test, bng_ingress netlist | PASS at cycle 1,173 as on the RTL, build 641  |
+| (1,186 cells) in the RTL of the    | s and 0.66 GB, run 0.5 s                      |
+| rest (GLS_NETLIST and GLS_RTL)     |                                               |
++------------------------------------+-----------------------------------------------+
+| the same, GLS_MACRO naming the     | FAIL, the detection record differs from the   |
+| platform's fakeram model           | model                                         |
++------------------------------------+-----------------------------------------------+
+| make gls-test, bng_ingress and     | FAIL with the platform's flop models, the     |
+| bng_ratrec netlists (40,432 cells) | occasion writes no end record within 52,000   |
+| in the RTL of the rest             | cycles of GO, build 1,042 s and 1.4 GB, run   |
+|                                    | 78 s                                          |
++------------------------------------+-----------------------------------------------+
+| the same with the flop models of   | PASS for single (cycle 1,173), multi, random, |
+| ``dv/gls/bng_gls_flops.sv``        | big_e and rm_boundary, the same records and   |
+|                                    | cycles as on the RTL, build 518 s and 1.3 GB, |
+|                                    | each run under 3 s                            |
++------------------------------------+-----------------------------------------------+
 
 The memory figures per cell were measured by hand on the netlist of
 make synth TOP=bng_sc_leaf (128,405 cells), with iverilog as the target runs
