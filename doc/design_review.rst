@@ -620,3 +620,54 @@ listed in the README's known issues.
      - Pins are placed two tracks apart except in the three units whose
        pins need every track.
      - make pnr UNIT=bng_dma, 0 DRC
+
+8. Findings of the Check Reading
+================================
+
+A reading of the checks against the requirements, and of the interface
+document against the RTL, found the cases below.
+
+.. list-table:: Findings of the check reading
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R42
+     - The latency test printed MISS against the 13,000-cycle target without
+       failing, so a slower rate recovery would have left make test passing.
+       Its occasions left out the slowest legal one, 48 distinct AL 16
+       decodes at E = 2,048 bound by rate recovery.
+     - medium
+     - A figure above 13,000 cycles is a testbench error, and the test runs
+       that occasion with the decodes issued last failing at the last leaf.
+     - test-top latency and latency_rr (12,981 cycles)
+   * - R43
+     - Mutants M19 and M22 had left the table after house-style renames,
+       although their lines remained under the new names.
+     - medium
+     - Both rows are back with the renamed text.
+     - make mutants (M19 by test-ratrec-cycles, M22 by test-top)
+   * - R44
+     - The interface document gave IRQ_STATUS events and the counters as
+       acting in the cycle of their event, one cycle early, and a fixed last
+       AWVALID cycle after HALT that waiting addresses can pass. Seven
+       outcomes were left open (merged decode dispatch, DISCARDn at a start
+       decision, skipped against invalid, CNT_SKIPPED, REUSED, the RING_RD
+       check, STATUS.BUSY with a pending GO).
+     - low
+     - Each rule is stated as the RTL does it. No RTL change.
+     - no new test. Each new rule was read against the RTL, and irq_clear
+       and counter_clear sweep reads and writes around each event
+   * - R45
+     - Simple tables of the interface, implementation, reference model and
+       test plan documents wrapped first-column cells, which render as
+       extra rows beside the wrong outcome. The column-group row of the
+       decode cost table was dropped when rendered.
+     - low
+     - Grid tables or a wider first column, and a first cell in the group
+       row written by make latency-table.
+     - docutils parse of each document

@@ -97,7 +97,7 @@ and ccache and runs the targets marked CI (Bingen-SCL Test Plan, section 8).
 | `make lint-top` | | Verilator `-Wall` on the top-level testbench files |
 | `make coverage` | CI | merges the coverage data of both builds' `make test`, line and branch per unit and every cover point |
 | `make formal` | CI | SymbiYosys proofs of order, ownership, the scheduler's rules, both enumerators' contracts, selection, combining, the leaf's rounds, the walk's leaf spacing and the CRC queue's depth |
-| `make mutants` | CI | the 31 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, then the 8 simulation rows of `dv/formal/faults.tsv`, each of which must fail its test on its assertion |
+| `make mutants` | CI | the 33 one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, then the 8 simulation rows of `dv/formal/faults.tsv`, each of which must fail its test on its assertion |
 | `make mutants-draw` | | draws mutant rows for a unit that has fewer than its share |
 | `make formal-faults` | | planted faults that each proof must catch, and the simulation rows (`FORMAL_FAULTS=sim`) |
 | `make eqy-chanbuf` | | eqy proof that bng_chanbuf equals its version at commit `CHANBUF_REF` |
