@@ -398,11 +398,8 @@ A      E      RTL       Fixed     Double     Gap     Target
 =====  =====  ========  ========  =========  ======  ======
 
 Every RTL decode was bit exact, and every RTL count equal to the fixed-point
-model's. The run was made at commit 5fc9db8. The decoder core has since
-changed only by the split of bng_chanbuf into bng_chanbuf_llr and
-bng_chanbuf_setup, which ``make eqy-chanbuf`` proves equal to the unit it
-replaced, with one partition proved outside eqy (Bingen-SCL Implementation,
-section 1.2). The model columns are the same in a run of
+model's. The run was made at commit 09543f7, and the RTL has not changed
+since. The model columns are the same in a run of
 ``make bler RTL_FRAMES=0``, which took 12.4 minutes with two worker processes
 (``STATS_JOBS=2``).
 
@@ -424,11 +421,11 @@ Every one of these decodes ended early in the models. The model columns are
 the same in a run of ``make far RTL_FAR_FRAMES=0``, which took 2.9 minutes
 with two worker processes.
 
-The two runs took 2 hours 30 minutes of wall time with ``STATS_JOBS=8``:
-``make bler`` 118 s for the models and 6,655 s for the 900,000 RTL frames, and
-``make far`` 46 s for the models and 2,110 s for the 400,000 RTL decodes. The
-machine was shared with synthesis runs, Verilator builds and proofs at a load
-of 20 to 40.
+The two runs took 70 minutes of wall time: ``make bler`` 55 s for the models
+and 2,815 s for the 900,000 RTL frames, and ``make far`` 26 s for the models
+and 1,266 s for the 400,000 RTL decodes. They ran at low priority on eight
+processors and, from the middle of ``make bler`` on, on six, while a CI run
+and other builds used the rest.
 
 7.3 Floating-Point Peer
 -----------------------

@@ -136,8 +136,8 @@ Implementation, section 4).
 
 The table below gives every target of the requirements, with the required
 figure, the figure measured in this tree and the make target that measured
-it. The accuracy runs and their split are described in Bingen-SCL Reference
-Model, section 7.
+it. The accuracy runs, made at commit 09543f7 with the RTL of this tree, and
+their split are described in Bingen-SCL Reference Model, section 7.
 
 | Target | Required | Measured | Make target |
 |--------|----------|----------|-------------|
@@ -219,7 +219,6 @@ weakness found by a test or by reasoning.
 | bng_sc_lane_fg alone | The crossbar and f/g elements of a lane have no flop, so laid out alone every path runs from an input to an output with 20 percent of the period, and `make synth TOP=bng_sc_lane_fg` misses by 562.2 ps. A node step must finish in one cycle, so no register can be added. Inside the block the same paths pass with +602.6 ps into the stage copies (`make synth`), so the unit-alone layout will miss WC setup without showing a fault of the block. |
 | Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. Every sign-off figure in this tree comes from the per-corner sessions (Bingen-SCL Implementation, section 4.1). |
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
-| Accuracy runs predate later core changes | `make bler` and `make far` ran at commit 5fc9db8. The core has since changed by the split of bng_chanbuf into bng_chanbuf_llr and bng_chanbuf_setup, by the leaf taking its sum and first-round deltas from registers of bng_sc_reduce and bng_sc_order, and by renamed types and registers. `make eqy-chanbuf` proves 25 of the split's 26 partitions equal, and the partition of the node labels and the labeler, which timed out in eqy, was proved outside it with equiv_simple and equiv_induct of Yosys. The leaf change keeps every decode cycle (`make core-cycles`), and the renames were proved equal outside the tree. Every decode of `make test` is still compared bit for bit with the fixed-point model, but the accuracy runs themselves were not repeated, because they take about two and a half hours of the whole machine. |
 | Core area | A core is 684,189 cells against the 200,000 planned, mostly the stage copies and crossbars that lazy copying at 64 elements per lane needs, so the block cannot be laid out whole here. |
 | Proofs not complete | No proof joins the scheduler with either enumerator. The two are proved apart, the scheduler's rules under each enumerator's contract and the contract under the rules, and the pair is sound by the argument of Bingen-SCL Test Plan, section 6.3. The ownership proofs assume what the register file, rate recovery, the cores and the stream source guarantee, and the four whole-set checks of the selection network are checked in simulation only (section 6.5). |
 | Concurrent forms of the proofs | The properties also run as concurrent assertions in every simulation. ReadKeepsOwned, RankCounted, SaturatingSum and FollowedLeavesInOrder fail on planted faults in simulation (`make mutants`, Bingen-SCL Test Plan, section 6.4), but the concurrent forms of the other properties have not been shown to fail. |
