@@ -776,9 +776,10 @@ LeafAbandoned             leaf abandoned by a decode stop               test-cor
 The table below gives the figures of make coverage on SEED = 7 after the
 exclusions of section 5.2. They come from the data that make test wrote in
 both builds during one run of the CI script on a clean clone of the
-repository, and the report passed on that data. The exclusions remove 53
-points in 15 regions. bng_core.sv and bng_sc.sv hold only instances and continuous
-assignments, which Verilator does not count, so they have no points.
+repository at commit 3dc74e8, and the report passed on that data. The
+exclusions remove 51 points in 14 regions. bng_core.sv and bng_sc.sv hold
+only instances and continuous assignments, which Verilator does not count, so
+they have no points.
 
 ==========================  =====================  =====================
 File                        Lines                  Branches
@@ -803,29 +804,29 @@ bng_ratrec_code.sv          65 / 65 (100.0%)       24 / 24 (100.0%)
 bng_ratrec_combine.sv       15 / 15 (100.0%)       2 / 2 (100.0%)
 bng_ratrec_deint.sv         40 / 40 (100.0%)       10 / 10 (100.0%)
 bng_ratrec_frozen.sv        53 / 53 (100.0%)       14 / 14 (100.0%)
-bng_regs.sv                 209 / 209 (100.0%)     56 / 56 (100.0%)
+bng_regs.sv                 212 / 212 (100.0%)     58 / 58 (100.0%)
 bng_reset_sync.sv           5 / 5 (100.0%)         2 / 2 (100.0%)
 bng_rntirec.sv              13 / 13 (100.0%)       2 / 2 (100.0%)
 bng_sc_ctrl.sv              118 / 118 (100.0%)     38 / 38 (100.0%)
 bng_sc_label.sv             22 / 22 (100.0%)       4 / 4 (100.0%)
 bng_sc_lane_copy.sv         17 / 17 (100.0%)       6 / 6 (100.0%)
 bng_sc_lane_fg.sv           19 / 19 (100.0%)       16 / 16 (100.0%)
-bng_sc_lanes.sv             40 / 40 (100.0%)       8 / 8 (100.0%)
-bng_sc_leaf.sv              181 / 181 (100.0%)     42 / 42 (100.0%)
+bng_sc_lanes.sv             39 / 39 (100.0%)       8 / 8 (100.0%)
+bng_sc_leaf.sv              197 / 197 (100.0%)     42 / 42 (100.0%)
 bng_sc_order.sv             39 / 39 (100.0%)       14 / 14 (100.0%)
 bng_sc_reduce.sv            38 / 38 (100.0%)       16 / 16 (100.0%)
-bng_sched.sv                229 / 229 (100.0%)     46 / 46 (100.0%)
+bng_sched.sv                235 / 235 (100.0%)     48 / 48 (100.0%)
 bng_sched_endq.sv           42 / 42 (100.0%)       14 / 14 (100.0%)
 bng_sched_enum.sv           194 / 194 (100.0%)     48 / 48 (100.0%)
 bng_sched_scan.sv           137 / 137 (100.0%)     32 / 32 (100.0%)
 bng_top.sv                  13 / 13 (100.0%)       2 / 2 (100.0%)
-Total                       2436 / 2436 (100.0%)   680 / 680 (100.0%)
+Total                       2460 / 2460 (100.0%)   684 / 684 (100.0%)
 ==========================  =====================  =====================
 
-Every line and branch is covered, and all 70 cover points are hit. The rarest are
-DecodeError and CoverFirstBeatWins, hit once each, and DuplicateRnti,
-DetectionInSlot3, CoverGoAtStart, ShortenAtBoundary, DetectionNegativeMargin,
-BothCoresFinishTogether and CoverAbortAtStart, hit two or three times each.
+Every line and branch is covered, and all 70 cover points are hit. The rarest
+are DecodeError and CoverFirstBeatWins, hit once each, and DuplicateRnti,
+DetectionInSlot3, CoverGoAtStart, ShortenAtBoundary, DetectionNegativeMargin
+and CoverAbortAtStart, hit two or three times each.
 
 5.5 Cost of Coverage
 --------------------
@@ -1461,24 +1462,14 @@ M43    bng_ratrec    data      test-top             caught
 M03 is proved equivalent by eqy on bng_sc_lane_fg. M04 changes only entries
 past the node size, which no reader uses, and M08 changes a function only at
 a stage where both sides return 1. Their reasons are given in full in
-``dv/mutants/mutants.tsv``. M31 and M41 survived their first tests and are
-caught by the tests written for them (test-crc-lag, AllFlaggedLow, and
-test-core, NoNodeAfterAllFlagged). M41 comes from the probe of section 7.1
-and was not part of the CI run above.
+``dv/mutants/mutants.tsv``. M19, M31 and M41 survived their first tests and
+are caught by the tests written for them (test-ratrec-cycles, the set-up
+hand-off check, test-crc-lag, AllFlaggedLow, and test-core,
+NoNodeAfterAllFlagged). M41 comes from the probe of section 7.1. M22 is caught
+in the single test of test-top by the JobSizes assertion of bng_ratrec_code,
+because the ue enumerator offers a job from reset whose fields hold their
+random initial values. M43 is caught by random@5.
 
-M19 and M22 were not part of the CI run above. Their outcomes come from
-make mutants with ``MUTANT_IDS="M19 M22"`` at seed 7, in which the unmutated
-tree also ran and passed test-ratrec-cycles and test-top. M19 is caught by
-the set-up hand-off check written for it in test-ratrec-cycles, because a
-waiting job is taken one cycle late. M22 is caught in the single test of
-test-top by the JobSizes assertion of bng_ratrec_code, because the ue
-enumerator offers a job from reset whose fields hold their random initial
-values.
-
-The outcomes of M43 and M42 come from ``dv/mutants/run.sh --one`` on each
-row at seed 7, not from the CI run, and each was run before main's M41 was
-merged, under the number the draw gave it then (M41 and M40), with the same
-line and fault. M43 is caught by random@5.
 M42 survives test-sched-scan and is open, because the check it changes is
 redundant in every reachable state. The start position found at GO never
 lies on an AL without start positions, and the cursor moves only to lower
@@ -1585,15 +1576,14 @@ it, mostly Verilator's translation of the top level (about 85 s each), and
 lanes_write_read_stage about 160 s, because its change reaches 86 of the 312
 C++ files of tb_core.
 
-The CI run on a clean clone of commit 6cb155f passed in 39.3 minutes on 8
-processors, while two layouts of three threads ran beside it. make formal
-took 445 s with four proofs side by side, and make mutants 23.3 minutes for
-its 31 rows, followed by the eight simulation rows of the planted faults,
-all caught. make test ran 78
-top-level runs in the ue build and 40 in the scan build. An earlier run of
-this tree's changes, with three layouts beside it, stopped on sc_leaf/prove
-at its time limit of 240 s, which led to the longer limits of section 6.1.
-The time on 2 processors was not measured on this tree. Most of the time
+The CI run on a clean clone of commit 3dc74e8, with HOME unset, passed in
+55.5 minutes (3,331 s) on 2 processors, the run held to two of the machine's
+eight by taskset, while make bler and make far ran on the other six. make
+formal took 1,237 s, one proof at a time, and make mutants 1,659 s for its 33
+rows, followed by the eight simulation rows of the planted faults, all
+caught. make test ran 78 top-level runs in the ue build and 40 in the scan
+build. The time on 8 processors was not measured on this tree. It was 39.3
+minutes at commit 6cb155f, with two layouts beside the run. Most of the time
 goes to the two top-level builds and to the rebuild of the top level in each
 top-level mutant copy.
 
