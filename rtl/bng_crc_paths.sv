@@ -167,7 +167,7 @@ module bng_crc_paths
                          !lane_i[w].crc_low;
       check_sbit_q[w] <= lane_i[w].sbit;
       for (int q = 0; q < NUM_RNTI; q++) begin
-        check_value_q[w][q] <= rntis_i.value[q][lane_i[w].sbit[3:0]];
+        check_value_q[w][q] <= rntis_i.value[q][lane_i[w].sbit[$clog2(RNTI_W)-1:0]];
       end
     end
   end

@@ -52,6 +52,7 @@ package bng_pkg;
   localparam int unsigned STREAM_LLR_W = 8;
   localparam int unsigned STORE_LLR_W  = 6;
   localparam int unsigned LLR_W        = 8;
+  localparam int unsigned LLR_MAG_W    = LLR_W - 1;  // |llr|, at most LLR_MAX
   localparam int signed   STORE_LLR_MAX = 31;
   localparam int signed   LLR_MAX      = 127;
   localparam int unsigned METRIC_W     = 16;
@@ -331,6 +332,14 @@ package bng_pkg;
     SC_CTRL_STOP      = 3'd5,
     SC_CTRL_END       = 3'd6
   } sc_ctrl_state_e;
+
+  // Entry of the least-reliable search in RATE1 and SPC leaves, ordered by
+  // out, then mag
+  typedef struct packed {
+    logic                    out;  // taken, or past the leaf
+    logic [LLR_MAG_W-1:0]    mag;
+    logic [LEAF_LOG_MAX-1:0] pos;
+  } sc_order_entry_t;
 
   // CRC final choice
   typedef enum logic [1:0] {

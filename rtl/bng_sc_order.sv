@@ -8,7 +8,7 @@ module bng_sc_order
   import bng_pkg::*;
 #(
     localparam int unsigned PosW  = LEAF_LOG_MAX,
-    localparam int unsigned MagW  = LLR_W - 1,
+    localparam int unsigned MagW  = LLR_MAG_W,
     localparam int unsigned Ranks = L,
     localparam int unsigned RankW = $clog2(Ranks + 1)
 ) (
@@ -25,16 +25,10 @@ module bng_sc_order
     output logic [      L-1:0]                           parity_o
 );
 
-  // Key of one entry: taken or past the leaf, then |llr|. The tree keeps the
-  // left entry on equal keys, so ties go to the lower position.
-  typedef struct packed {
-    logic            out;
-    logic [MagW-1:0] mag;
-    logic [PosW-1:0] pos;
-  } entry_t;
-
-  function automatic entry_t least(entry_t [LEAF_MAX-1:0] entries);
-    entry_t level[LEAF_MAX];
+  // The tree keeps the left entry on equal keys, so ties go to the lower
+  // position.
+  function automatic sc_order_entry_t least(sc_order_entry_t [LEAF_MAX-1:0] entries);
+    sc_order_entry_t level[LEAF_MAX];
     for (int unsigned e = 0; e < LEAF_MAX; e++) begin
       level[e] = entries[e];
     end
@@ -78,10 +72,10 @@ module bng_sc_order
   // One position a cycle
   // ==========================================================================
 
-  entry_t [L-1:0] taken;
+  sc_order_entry_t [L-1:0] taken;
 
   for (genvar k = 0; k < L; k++) begin : gen_lane
-    entry_t [LEAF_MAX-1:0] entries;
+    sc_order_entry_t [LEAF_MAX-1:0] entries;
 
     for (genvar e = 0; e < LEAF_MAX; e++) begin : gen_entry
       assign entries[e] = '{out: out_q[k][e], mag: llr_mag_q[k][e], pos: PosW'(e)};
