@@ -191,6 +191,16 @@ scan_reset_held     an occasion of 100 AL 1 positions ends with SCAN_LIMIT and
                     OCCASION, the counters and SCAN_START must read as after a
                     reset. A last occasion runs against the model, and
                     DISCARD0 ends its hold
+scan_both_finish    8-CCE CORESET at AL 4 with 128 LLRs per CCE and two sizes,
+                    searched from AL 4 CCE 0 size 1, so that core 0 decodes
+                    that position at SIZE1 and core 1 decodes AL 4 CCE 4 at
+                    SIZE0, each a detection. SIZE1 and SIZE0 of 140 and 95, 139
+                    and 94, and 120 and 61 end both decodes in the same cycle,
+                    which the testbench finds from the core result valids
+                    inside bng_top. The ring must then hold core 0's record
+                    first, and the test fails unless at least one occasion
+                    reaches that case. +BOTH_SWEEP=<SIZE1> runs SIZE0 from 12
+                    to 140 and logs the cycle of each result
 halt_pressure       CTRL.HALT written while records wait behind AWREADY held
                     low, WREADY held low, both, or a burst stalled after one
                     to three beats, two trials of each with random timing.

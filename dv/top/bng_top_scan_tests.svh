@@ -27,7 +27,7 @@ class bng_top_scan_tests;
     case (name)
       "scan_rnti", "scan_threshold", "scan_limit", "scan_noise": return 1'b1;
       "scan_new_occasion", "scan_reset", "scan_reset_first":     return 1'b1;
-      "scan_reset_held":                                         return 1'b1;
+      "scan_reset_held", "scan_both_finish":                     return 1'b1;
       default:                                                   return 1'b0;
     endcase
   endfunction
@@ -60,6 +60,7 @@ class bng_top_scan_tests;
               "scan_reset":        t_reset();
               "scan_reset_first":  t_reset_first();
               "scan_reset_held":   t_reset_held();
+              "scan_both_finish":  t_both_finish();
               default:             $fatal(1, "unknown scan test %s", name);
             endcase
           end
@@ -738,6 +739,108 @@ class bng_top_scan_tests;
     apb.write(BNG_REG_CTRL, BNG_CTRL_DISCARD0);
     env.cycles(2);
     apb.expect_read(BNG_REG_STATUS, 0, BNG_STATUS_OWNED0 | BNG_STATUS_VALID0);
+  endtask
+
+  // ==========================================================================
+  // Both cores completing in one cycle
+  // ==========================================================================
+
+  longint unsigned first_rise[2];
+  bit              rise_taken[2];
+
+  // First result of each core since rise_taken was cleared. The probe keeps
+  // only the latest, and core 0 decodes a third position later.
+  task automatic watch_rises();
+    longint unsigned last[2] = result_rise;
+    forever begin
+      @(negedge env.pvif.clk_i);
+      for (int core = 0; core < 2; core++) begin
+        if (result_rise[core] != last[core] && !rise_taken[core]) begin
+          first_rise[core] = result_rise[core];
+          rise_taken[core] = 1'b1;
+        end
+        last[core] = result_rise[core];
+      end
+    end
+  endtask
+
+  // An 8-CCE CORESET at AL 4 with two sizes, searched from AL 4 CCE 0 size 1,
+  // so that position (4, 0, 1) goes to core 0 and (4, 4, 0) to core 1, both
+  // at E = 512 and both holding a codeword. The core 1 decode has its rate
+  // recovery after the first, and a smaller payload in SIZE0 lets it end in
+  // the cycle the core 0 decode ends, which each pair below does. When both
+  // results rise together, the ring must hold the core 0 record and then the
+  // core 1 record, and at least one occasion must reach that case.
+  // +BOTH_SWEEP=<SIZE1> replaces the pairs with SIZE0 from 12 to 140, and the
+  // log gives the cycle of each result.
+  task automatic t_both_finish();
+    int first[$] = '{140, 139, 120};
+    int second[$] = '{95, 94, 61};
+    int sweep = plusarg_int("BOTH_SWEEP", 0);
+    int together = 0;
+    setup();
+    fork
+      watch_rises();
+    join_none
+    if (sweep != 0) begin
+      first.delete();
+      second.delete();
+      for (int a = A_MIN; a <= A_MAX; a++) begin
+        first.push_back(sweep);
+        second.push_back(a);
+      end
+    end
+
+    foreach (first[k]) begin
+      bng_scan_cfg cfg = cfg_base(8, 128);
+      bng_image image;
+      bng_scan_expect occ;
+      int unsigned pair[2] = '{bng_scan_cfg::pos(2, 0, 1), bng_scan_cfg::pos(2, 4, 0)};
+      int unsigned pointer = sfw.ring_rd;
+      int unsigned count = both_detect_count;
+      int seen_job[$];
+      int seen_core[$];
+
+      cfg.sizes = '{second[k], first[k], 40, 140};
+      cfg.al_mask = 'b00100;
+      cfg.size_mask = 'b0011;
+      cfg.start = pair[0];
+      image = image_noise(cfg);
+      foreach (pair[c])
+        if (!plant(cfg, image, pair[c], 'h7A00 + 2 * k + c, 990 + 2 * k + c))
+          $fatal(1, "scan_both_finish: codeword at %s refused", bng_scan_cfg::pos_name(pair[c]));
+      rise_taken = '{1'b0, 1'b0};
+      occasion(cfg, image, 0, occ);
+      if (occ.jobs < 2 || occ.positions[0] != pair[0] || occ.positions[1] != pair[1] ||
+          !occ.detected[0] || !occ.detected[1])
+        $fatal(1, "scan_both_finish: the model does not detect both codewords of SIZE1 %0d and SIZE0 %0d",
+               first[k], second[k]);
+
+      // Detection records of the occasion in ring order
+      for (int n = 0; n < sfw.ring_size; n++) begin
+        record_t record = env.memory.read_record(sfw.ring_base + BNG_RECORD_BYTES * (pointer & BNG_RING_IDX_MASK));
+        if ($isunknown(record) || (record[BNG_REC_W_HEADER] & BNG_REC_TYPE_MASK) != BNG_REC_TYPE_SCAN_DET) break;
+        seen_job.push_back((record[BNG_DET_W_JOB] & BNG_DET_SCAN_JOB_MASK) >> BNG_DET_SCAN_JOB_SHIFT);
+        seen_core.push_back((record[BNG_DET_W_JOB] & BNG_DET_CORE_MASK) >> BNG_DET_CORE_SHIFT);
+        pointer = sfw.next(pointer);
+      end
+
+      bng_log::note($sformatf("scan_both_finish: SIZE1 %0d on core 0 and SIZE0 %0d on core 1, results %0d and %0d cycles after the GO, ring holds jobs %p from cores %p",
+                              first[k], second[k], int'(first_rise[0] - occ.go_cycle),
+                              int'(first_rise[1] - occ.go_cycle), seen_job, seen_core));
+      if (both_detect_count == count) continue;
+      together++;
+      if (both_detect_count != count + 1 || seen_job.size() < 2 || seen_job[0] != 0 || seen_core[0] != 0 ||
+          seen_job[1] != 1 || seen_core[1] != 1)
+        bng_log::error($sformatf("scan_both_finish: both cores completed detections in cycle %0d, and the ring holds jobs %p from cores %p, expected job 0 from core 0 and then job 1 from core 1",
+                                 both_detect_cycle, seen_job, seen_core));
+    end
+
+    if (together == 0)
+      bng_log::error($sformatf("scan_both_finish: no occasion of %0d ended both detecting decodes in one cycle",
+                               first.size()));
+    bng_log::note($sformatf("scan_both_finish: %0d of %0d occasions ended both detecting decodes in one cycle",
+                            together, first.size()));
   endtask
 
 endclass

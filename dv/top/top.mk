@@ -31,7 +31,7 @@ TOP_REG_TESTS  := reg_header reg_errors counters counter_clear irq_clear ring_ra
                   go_race ctrl_read reset_apb ring_resize discard_fill go_handoff \
                   reg_access fill_status go_discard discard_owned abort_discard counter_saturate
 TOP_SCAN_TESTS := scan_rnti scan_threshold scan_limit scan_noise scan_new_occasion scan_reset \
-                  scan_reset_first scan_reset_held
+                  scan_reset_first scan_reset_held scan_both_finish
 ifeq ($(VARIANT),scan)
 TOP_TESTS := $(TOP_SCAN_TESTS) $(TOP_REG_TESTS)
 else
