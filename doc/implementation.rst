@@ -819,6 +819,8 @@ bng_list_sort     WC      11,352  1,446   41.2  +629.8    0     +30.3   0     0 
 bng_list_sort     BC      11,352  1,446   41.2  +1,061.7  0     +31.5   0     0     0
 bng_sc_lane_copy  WC      17,071  2,859   43.3  +16.0     0     +79.4   0     0     0
 bng_sc_lane_copy  BC      17,071  2,859   43.3  +227.2    0     +52.0   0     0     0
+bng_sc_ctrl       WC      8,382   838     13.7  +210.7    0     +79.8   0     0     0
+bng_sc_ctrl       BC      8,382   838     13.7  +372.1    0     +39.3   0     0     0
 ================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
 
 The bng_sched rows come from make pnr UNIT=bng_sched on commit 58fb589, with
@@ -882,6 +884,14 @@ Its worst setup path runs from penable_i through the read decode to prdata_o,
 a path from an input to an output that has 20 percent of the period for the
 unit, and its worst hold paths at BC are flops that feed back to themselves.
 
+bng_sc_ctrl has 8,382 cells after layout against 5,653 in make synth, at 13.7
+percent utilization because its die is sized for its pins. Its layout, from
+commit 0ac3c37 with the RTL of bng_sc_ctrl as in this tree, took 18 minutes
+beside another layout, with a peak of 5.2 GB in detailed routing. Its worst
+setup path at WC runs from flag_valid_i to step_valid_o, a path from an input
+to an output with 20 percent of the period inside the unit, and its worst hold
+path at BC is the root flag register (root_q), which feeds back to itself.
+
 bng_sched took 3 hours 15 minutes on a machine whose load was mostly between
 13 and 19 on eight processors, 2 hours 15 minutes of them in detailed routing
 with a peak of about 10 GB. Its worst setup path at WC runs from go_i through
@@ -940,9 +950,6 @@ global routing runs from the combining word pointer (cb_word_q) into the
 combining buffer, and the worst hold path between two batch registers of the
 frozen-set builder.
 
-make pnr UNIT=bng_sc_ctrl was started on commit 10950ad and stopped in its
-first detailed routing iteration at 4.3 GB, to leave memory for a CI run.
-
 The units below have not been laid out on this tree. The cell counts are
 those of make synth, alone where the unit was run alone.
 
@@ -950,7 +957,6 @@ those of make synth, alone where the unit was run alone.
 Unit               Cells    State
 =================  =======  ================================================
 bng_ratrec         39,233   detailed routing not finished, see above
-bng_sc_ctrl        5,653    stopped in detailed routing, see above
 bng_crc            27,868   not run, with the memory limit of syn/config.mk
                             raised for its two constant tables
 bng_sc_lane_fg     26,990   not run, misses setup alone in make synth
