@@ -786,7 +786,7 @@ LeafAbandoned             leaf abandoned by a decode stop               test-cor
 The table below gives the figures of make coverage on SEED = 7 after the
 exclusions of section 5.2. They come from the data that make test wrote in
 both builds during one run of the CI script on a clean clone of the
-repository at commit 3dc74e8, and the report passed on that data. The
+repository at commit 79d2cd3, and the report passed on that data. The
 exclusions remove 51 points in 14 regions. bng_core.sv and bng_sc.sv hold
 only instances and continuous assignments, which Verilator does not count, so
 they have no points.
@@ -1586,14 +1586,16 @@ it, mostly Verilator's translation of the top level (about 85 s each), and
 lanes_write_read_stage about 160 s, because its change reaches 86 of the 312
 C++ files of tb_core.
 
-The CI run on a clean clone of commit 3dc74e8, with HOME unset, passed in
-55.5 minutes (3,331 s) on 2 processors, the run held to two of the machine's
-eight by taskset, while make bler and make far ran on the other six. make
-formal took 1,237 s, one proof at a time, and make mutants 1,659 s for its 33
-rows, followed by the eight simulation rows of the planted faults, all
-caught. make test ran 78 top-level runs in the ue build and 40 in the scan
-build. The time on 8 processors was not measured on this tree. It was 39.3
-minutes at commit 6cb155f, with two layouts beside the run. Most of the time
+The CI run on a clean clone of commit 79d2cd3, with HOME unset, passed in
+21.3 minutes (1,275 s) on 8 processors, with one layout of four threads
+beside it. make formal took 299 s with four proofs side by side, and make
+mutants 668 s for its 33 rows, followed by the eight simulation rows of the
+planted faults, all caught. make test ran 78 top-level runs in the ue build
+and 41 in the scan build. The run on a clean clone of commit 3dc74e8, which
+lacks scan_both_finish and the type move of bng_sc_order and bng_crc_paths,
+passed in 55.5 minutes (3,331 s) on 2 processors, held to two of the
+machine's eight by taskset while make bler and make far ran on the other six.
+There make formal took 1,237 s and make mutants 1,659 s. Most of the time
 goes to the two top-level builds and to the rebuild of the top level in each
 top-level mutant copy.
 

@@ -158,7 +158,7 @@ their split are described in Bingen-SCL Reference Model, section 7.
 | Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. Tests single, multi, random, big_e and rm_boundary pass with the netlists of bng_ingress and bng_ratrec in the RTL of the rest (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
 | Proofs | every proof passes, a bounded one states its depth | 41 of 41, 37 unbounded and four covers at depth 24 or 32 | `make formal` |
-| Mutants | 30 faults, each caught or proved equivalent, at most two waived | 29 caught, 1 proved equivalent (M03), 2 waived (M04, M08) and 1 open (M42) of 33 rows, and the 8 simulation rows of the planted faults each caught by its assertion, in the CI run of commit 3dc74e8 | `make mutants` |
+| Mutants | 30 faults, each caught or proved equivalent, at most two waived | 29 caught, 1 proved equivalent (M03), 2 waived (M04, M08) and 1 open (M42) of 33 rows, and the 8 simulation rows of the planted faults each caught by its assertion, in the CI runs of commits 3dc74e8 and 79d2cd3 | `make mutants` |
 
 ## 4 Other Measured Figures
 
@@ -184,7 +184,7 @@ The table below gives the other figures measured in this tree.
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
 | planted faults against the proofs | 47 of 47 caught, two run side by side in about ten minutes on a loaded machine. The 8 simulation rows of the same table run in `make mutants` | `make formal-faults` |
 | whole ue netlist of commit 58fb589 leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
-| CI on a clean clone with an empty HOME | PASS in 55.5 minutes (3,331 s) on 2 processors at commit 3dc74e8, the run held to two of the machine's eight by taskset while `make bler` and `make far` ran on the other six, against a limit of 90 minutes. The time on 8 processors was not measured on this tree (39.3 minutes at commit 6cb155f, against an aim of 30 minutes) | `.ci/run` |
+| CI on a clean clone with an empty HOME | PASS in 21.3 minutes (1,275 s) on 8 processors at commit 79d2cd3, with one layout of four threads beside it, against an aim of 30 minutes. PASS in 55.5 minutes (3,331 s) on 2 processors at commit 3dc74e8, the run held to two of the machine's eight by taskset while `make bler` and `make far` ran on the other six, against a limit of 90 minutes. The later commit adds scan_both_finish (4 s) and a type move in two units | `.ci/run` |
 
 ## 5 Cells per Unit
 
