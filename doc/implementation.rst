@@ -821,6 +821,8 @@ bng_sc_lane_copy  WC      17,071  2,859   43.3  +16.0     0     +79.4   0     0 
 bng_sc_lane_copy  BC      17,071  2,859   43.3  +227.2    0     +52.0   0     0     0
 bng_sc_ctrl       WC      8,382   838     13.7  +210.7    0     +79.8   0     0     0
 bng_sc_ctrl       BC      8,382   838     13.7  +372.1    0     +39.3   0     0     0
+bng_sc_order      WC      30,474  4,030   22.2  +538.9    0     +41.1   0     0     0
+bng_sc_order      BC      30,474  4,030   22.2  +1,010.0  0     +41.6   0     0     0
 ================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
 
 The bng_sched rows come from make pnr UNIT=bng_sched on commit 58fb589, with
@@ -891,6 +893,14 @@ beside another layout, with a peak of 5.2 GB in detailed routing. Its worst
 setup path at WC runs from flag_valid_i to step_valid_o, a path from an input
 to an output with 20 percent of the period inside the unit, and its worst hold
 path at BC is the root flag register (root_q), which feeds back to itself.
+
+bng_sc_order has 30,474 cells after layout against 26,875 in make synth alone.
+Its layout, from commit 0ac3c37, took 51 minutes beside another layout and a
+CI run, 31 minutes of them in detailed routing with a peak of 13.0 GB. The
+entry type has since moved into bng_pkg, proved equal to the laid-out RTL
+with Yosys's equiv passes outside the tree. Its worst setup path at WC runs
+from start_i to the hard-decision registers (hard_q), and its worst hold path
+at BC is a register of the rank count (need_q), which feeds back to itself.
 
 bng_sched took 3 hours 15 minutes on a machine whose load was mostly between
 13 and 19 on eight processors, 2 hours 15 minutes of them in detailed routing
@@ -963,15 +973,13 @@ bng_sc_lane_fg     26,990   not run, misses setup alone in make synth
                             (section 3.6)
 bng_chanbuf_llr    37,104   not run
 bng_chanbuf_setup  38,382   not run
-bng_sc_order       26,875   not run
 bng_sc_reduce      59,114   not run
 =================  =======  ================================================
 
-bng_sc_reduce and bng_sc_order missed setup alone in make synth, on paths
-from a register through their trees to an output that the SDC gives 60
-percent of the period. Both trees now end at flops of their own units, at no
-cost in cycles, and both units meet setup alone in make synth (section 3.4).
-Neither has been laid out.
+bng_sc_reduce missed setup alone in make synth, on paths from a register
+through its tree to an output that the SDC gives 60 percent of the period.
+Its tree now ends at flops of its own, at no cost in cycles, and it meets
+setup alone in make synth (section 3.4). It has not been laid out.
 
 4.4 Units Not Laid Out
 ----------------------
