@@ -823,6 +823,8 @@ bng_sc_ctrl       WC      8,382   838     13.7  +210.7    0     +79.8   0     0 
 bng_sc_ctrl       BC      8,382   838     13.7  +372.1    0     +39.3   0     0     0
 bng_sc_order      WC      30,474  4,030   22.2  +538.9    0     +41.1   0     0     0
 bng_sc_order      BC      30,474  4,030   22.2  +1,010.0  0     +41.6   0     0     0
+bng_crc           WC      32,002  4,231   40.8  +218.3    0     +70.5   0     0     0
+bng_crc           BC      32,002  4,231   40.8  +902.6    0     +32.5   0     0     0
 ================  ======  ======  ======  ====  ========  ====  ======  ====  ====  ====
 
 The bng_sched rows come from make pnr UNIT=bng_sched on commit 58fb589, with
@@ -902,6 +904,15 @@ with Yosys's equiv passes outside the tree. Its worst setup path at WC runs
 from start_i to the hard-decision registers (hard_q), and its worst hold path
 at BC is a register of the rank count (need_q), which feeds back to itself.
 
+bng_crc has 32,002 cells after layout against 27,868 in make synth, with its
+two constant tables as logic under the raised memory limit of syn/config.mk.
+Its layout, from commit 6efee62, took 43 minutes with six threads and no
+other layout beside it, 28 minutes of them in detailed routing with a peak of
+12.0 GB. Its worst setup path at WC runs from dec_job_i into the kept-entry
+registers of bng_crc_table (kept_q), and its worst hold path at BC from a lane
+register of bng_crc_table to the syndrome-bit register of bng_crc_paths
+(check_sbit_q).
+
 bng_sched took 3 hours 15 minutes on a machine whose load was mostly between
 13 and 19 on eight processors, 2 hours 15 minutes of them in detailed routing
 with a peak of about 10 GB. Its worst setup path at WC runs from go_i through
@@ -967,8 +978,6 @@ those of make synth, alone where the unit was run alone.
 Unit               Cells    State
 =================  =======  ================================================
 bng_ratrec         39,233   detailed routing not finished, see above
-bng_crc            27,868   not run, with the memory limit of syn/config.mk
-                            raised for its two constant tables
 bng_sc_lane_fg     26,990   not run, misses setup alone in make synth
                             (section 3.6)
 bng_chanbuf_llr    37,104   not run

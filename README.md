@@ -154,7 +154,7 @@ their split are described in Bingen-SCL Reference Model, section 7.
 | False alarms, ue, A = 140, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | False alarms, ue, A = 40, E = 1,024, four RNTIs | at most 2 in 200,000 | 0 | `make far` |
 | 384 MHz on ASAP7, whole block before layout, slow corner | no negative slack at 2,604 ps | setup +195.0 ps (ue, 1,454,544 cells) and +180.5 ps (scan, 1,431,660 cells), hold +43.2 ps and +38.4 ps with an ideal clock, both at commit 5659c9f | `make synth` |
-| 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the nine units laid out, bng_sched (WC setup +209.4 ps, BC hold +24.0 ps), bng_dma (+123.5 ps, +38.4 ps), bng_list_sort (+629.8 ps, +31.5 ps), bng_sc_lane_copy (+16.0 ps, +52.0 ps), bng_sc_ctrl (+210.7 ps, +39.3 ps), bng_sc_order (+538.9 ps, +41.6 ps), bng_ingress (+254.7 ps, +22.2 ps), bng_regs (+165.0 ps, +40.3 ps) and bng_rntirec (scan). Not met for the block, because bng_ratrec, bng_crc, the leaf, the channel buffer, bng_sc_lane_fg and bng_psum are not laid out (section 6) | `make pnr` |
+| 384 MHz on ASAP7 after layout, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the ten units laid out, bng_sched (WC setup +209.4 ps, BC hold +24.0 ps), bng_dma (+123.5 ps, +38.4 ps), bng_list_sort (+629.8 ps, +31.5 ps), bng_sc_lane_copy (+16.0 ps, +52.0 ps), bng_sc_ctrl (+210.7 ps, +39.3 ps), bng_sc_order (+538.9 ps, +41.6 ps), bng_crc (+218.3 ps, +32.5 ps), bng_ingress (+254.7 ps, +22.2 ps), bng_regs (+165.0 ps, +40.3 ps) and bng_rntirec (scan). Not met for the block, because bng_ratrec, the leaf, the channel buffer, bng_sc_lane_fg and bng_psum are not laid out (section 6) | `make pnr` |
 | Netlist check | one top-level test on the netlist, every control output known after reset from X | every output known from the first falling clock edge after rst_ni falls, on the whole ue netlist of commit 58fb589, before the leaf changes. The top-level test was not run on the whole netlist, which needs about 33 GB in Verilator. Tests single, multi, random, big_e and rm_boundary pass with the netlists of bng_ingress and bng_ratrec in the RTL of the rest (section 6) | `make gls` |
 | Coverage, both builds | 90% of lines and branches of every unit, every cover point of the test plan | 100.0% of lines and branches, 70 of 70 cover points | `make coverage` |
 | Proofs | every proof passes, a bounded one states its depth | 41 of 41, 37 unbounded and four covers at depth 24 or 32 | `make formal` |
@@ -182,6 +182,7 @@ The table below gives the other figures measured in this tree.
 | bng_sc_lane_copy laid out, commit 6323f82 | WC setup +16.0 ps, BC setup +227.2 ps, hold +79.4 / +52.0 ps at WC / BC, 17,071 cells, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_sc_lane_copy` |
 | bng_sc_ctrl laid out, commit 0ac3c37 | WC setup +210.7 ps, BC setup +372.1 ps, hold +79.8 / +39.3 ps at WC / BC, 8,382 cells, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_sc_ctrl` |
 | bng_sc_order laid out, commit 0ac3c37 | WC setup +538.9 ps, BC setup +1,010.0 ps, hold +41.1 / +41.6 ps at WC / BC, 30,474 cells, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_sc_order` |
+| bng_crc laid out, commit 6efee62 | WC setup +218.3 ps, BC setup +902.6 ps, hold +70.5 / +32.5 ps at WC / BC, 32,002 cells, 0 unrouted nets, 0 DRC, 0 antenna | `make pnr UNIT=bng_crc` |
 | bng_chanbuf against its version before the split, commit 5fc9db8 | 25 of 26 partitions proved by eqy | `make eqy-chanbuf` |
 | planted faults against the proofs | 47 of 47 caught, two run side by side in about ten minutes on a loaded machine. The 8 simulation rows of the same table run in `make mutants` | `make formal-faults` |
 | whole ue netlist of commit 58fb589 leaving reset from X in Icarus | compile 266 s and 15.0 GB, simulation 249 s and 5.5 GB | `make gls` |
@@ -217,7 +218,7 @@ weakness found by a test or by reasoning.
 
 | Item | Reason |
 |------|--------|
-| Layout not finished | Layout runs unit by unit (Bingen-SCL Implementation, section 4). bng_sched, bng_dma, bng_list_sort, bng_sc_lane_copy, bng_sc_ctrl, bng_sc_order, bng_ingress, bng_regs and bng_rntirec meet timing at both corners with every net routed and no DRC. bng_ratrec's detailed routing has been stopped three times, for lack of memory or of time, and needs about 4.5 hours alone on a loaded machine with a peak of 14 GB. bng_crc, bng_sc_lane_fg, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because a layout takes one to five hours here and at most two or three fit in memory. bng_psum (72,855 cells) is above the size that lays out here and has no sub-units. Paths between units are timed only in `make synth`. |
+| Layout not finished | Layout runs unit by unit (Bingen-SCL Implementation, section 4). bng_sched, bng_dma, bng_list_sort, bng_sc_lane_copy, bng_sc_ctrl, bng_sc_order, bng_crc, bng_ingress, bng_regs and bng_rntirec meet timing at both corners with every net routed and no DRC. bng_ratrec's detailed routing has been stopped three times, for lack of memory or of time, and needs about 4.5 hours alone on a loaded machine with a peak of 14 GB. bng_sc_lane_fg, bng_sc_reduce, bng_chanbuf_llr and bng_chanbuf_setup have not been laid out, because a layout takes one to five hours here and at most two or three fit in memory. bng_psum (72,855 cells) is above the size that lays out here and has no sub-units. Paths between units are timed only in `make synth`. |
 | bng_sc_lane_fg alone | The crossbar and f/g elements of a lane have no flop, so laid out alone every path runs from an input to an output with 20 percent of the period, and `make synth TOP=bng_sc_lane_fg` misses by 562.2 ps. A node step must finish in one cycle, so no register can be added. Inside the block the same paths pass with +602.6 ps into the stage copies (`make synth`), so the unit-alone layout will miss WC setup without showing a fault of the block. |
 | Fast-corner arcs in the flow's own repair | The FF library has condition-free XOR2, XNOR2 and HAxp5 arcs that the SS library lacks. Sign-off times each corner alone, but the flow's own steps time both corners in one session, so hold repair at BC does not see them. Every sign-off figure in this tree comes from the per-corner sessions (Bingen-SCL Implementation, section 4.1). |
 | Top-level test not run on the whole netlist | `make gls` refuses to build the top-level testbench with the whole ue netlist. At the 23 KB per cell that Verilator took on bng_sc_leaf it needs about 33 GB against the machine's 23 GB, and its translation alone would take over two hours. The top-level tests have passed only with the netlists of bng_ingress and bng_ratrec inside the RTL of the rest (Bingen-SCL Test Plan, section 9.3), which is not a pass of the whole block. The reset from X passes on the whole netlist of commit 58fb589. |
