@@ -159,6 +159,10 @@ class bng_scan_expect;
 
   record_t         end_seen;
   int              detections_seen;
+
+  // Detections in arrival order, as job index and core
+  int              seen_job[$];
+  int              seen_core[$];
   longint unsigned go_cycle;
   bit              ended;
 
@@ -312,6 +316,8 @@ class bng_scan_expect;
       return;
     end
     seen[job] = 1'b1;
+    seen_job.push_back(job);
+    seen_core.push_back(core);
     if (core >= cores) bng_log::error($sformatf("%s: detection from core %0d of %0d", name(), core, cores));
     masked[BNG_DET_W_JOB] &= ~BNG_DET_CORE_MASK;
     if (masked != words[job])

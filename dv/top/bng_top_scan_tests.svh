@@ -796,10 +796,7 @@ class bng_top_scan_tests;
       bng_image image;
       bng_scan_expect occ;
       int unsigned pair[2] = '{bng_scan_cfg::pos(2, 0, 1), bng_scan_cfg::pos(2, 4, 0)};
-      int unsigned pointer = sfw.ring_rd;
       int unsigned count = both_detect_count;
-      int seen_job[$];
-      int seen_core[$];
 
       cfg.sizes = '{second[k], first[k], 40, 140};
       cfg.al_mask = 'b00100;
@@ -816,24 +813,15 @@ class bng_top_scan_tests;
         $fatal(1, "scan_both_finish: the model does not detect both codewords of SIZE1 %0d and SIZE0 %0d",
                first[k], second[k]);
 
-      // Detection records of the occasion in ring order
-      for (int n = 0; n < sfw.ring_size; n++) begin
-        record_t record = env.memory.read_record(sfw.ring_base + BNG_RECORD_BYTES * (pointer & BNG_RING_IDX_MASK));
-        if ($isunknown(record) || (record[BNG_REC_W_HEADER] & BNG_REC_TYPE_MASK) != BNG_REC_TYPE_SCAN_DET) break;
-        seen_job.push_back((record[BNG_DET_W_JOB] & BNG_DET_SCAN_JOB_MASK) >> BNG_DET_SCAN_JOB_SHIFT);
-        seen_core.push_back((record[BNG_DET_W_JOB] & BNG_DET_CORE_MASK) >> BNG_DET_CORE_SHIFT);
-        pointer = sfw.next(pointer);
-      end
-
       bng_log::note($sformatf("scan_both_finish: SIZE1 %0d on core 0 and SIZE0 %0d on core 1, results %0d and %0d cycles after the GO, ring holds jobs %p from cores %p",
                               first[k], second[k], int'(first_rise[0] - occ.go_cycle),
-                              int'(first_rise[1] - occ.go_cycle), seen_job, seen_core));
+                              int'(first_rise[1] - occ.go_cycle), occ.seen_job, occ.seen_core));
       if (both_detect_count == count) continue;
       together++;
-      if (both_detect_count != count + 1 || seen_job.size() < 2 || seen_job[0] != 0 || seen_core[0] != 0 ||
-          seen_job[1] != 1 || seen_core[1] != 1)
+      if (both_detect_count != count + 1 || occ.seen_job.size() < 2 || occ.seen_job[0] != 0 ||
+          occ.seen_core[0] != 0 || occ.seen_job[1] != 1 || occ.seen_core[1] != 1)
         bng_log::error($sformatf("scan_both_finish: both cores completed detections in cycle %0d, and the ring holds jobs %p from cores %p, expected job 0 from core 0 and then job 1 from core 1",
-                                 both_detect_cycle, seen_job, seen_core));
+                                 both_detect_cycle, occ.seen_job, occ.seen_core));
     end
 
     if (together == 0)
