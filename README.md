@@ -136,8 +136,10 @@ Implementation, section 4).
 
 The table below gives every target of the requirements, with the required
 figure, the figure measured in this tree and the make target that measured
-it. The accuracy runs, made at commit 09543f7 with the RTL of this tree, and
-their split are described in Bingen-SCL Reference Model, section 7.
+it. The accuracy runs were made at commit 09543f7. The RTL has since changed
+only by the type move in bng_pkg, bng_sc_order and bng_crc_paths, proved equal
+to it outside the tree (section 6). The runs and their split are described in
+Bingen-SCL Reference Model, section 7.
 
 | Target | Required | Measured | Make target |
 |--------|----------|----------|-------------|
