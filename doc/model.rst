@@ -399,11 +399,11 @@ A      E      RTL       Fixed     Double     Gap     Target
 
 Every RTL decode was bit exact, and every RTL count equal to the fixed-point
 model's. The run was made at commit 09543f7. The RTL has since changed only
-by the type move in bng_pkg, bng_sc_order and bng_crc_paths, which was proved
-equal to it outside the tree (README, section 6, "House-style proofs outside
-the tree"); the RTL rows were not run again after it. The model columns are
-the same in a run of ``make bler RTL_FRAMES=0``, which took 12.4 minutes with
-two worker processes (``STATS_JOBS=2``).
+by the type move in bng_pkg, bng_sc_order, bng_crc_paths and bng_sc_leaf,
+which was shown equal to it outside the tree (README, section 6, "House-style
+proofs outside the tree"); the RTL rows were not run again after it. The model
+columns are the same in a run of ``make bler RTL_FRAMES=0``, which took 12.4
+minutes with two worker processes (``STATS_JOBS=2``).
 
 7.2 False Alarms
 ----------------

@@ -8,7 +8,7 @@ module bng_sc_leaf
   import bng_pkg::*;
 #(
     localparam int unsigned PosW    = LEAF_LOG_MAX,
-    localparam int unsigned MagW    = LLR_W - 1,
+    localparam int unsigned MagW    = LLR_MAG_W,
     localparam int unsigned Ranks   = L,
     localparam int unsigned RankW   = $clog2(Ranks + 1),
     localparam int unsigned RoundW  = $clog2(Ranks),

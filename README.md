@@ -137,9 +137,9 @@ Implementation, section 4).
 The table below gives every target of the requirements, with the required
 figure, the figure measured in this tree and the make target that measured
 it. The accuracy runs were made at commit 09543f7. The RTL has since changed
-only by the type move in bng_pkg, bng_sc_order and bng_crc_paths, proved equal
-to it outside the tree (section 6). The runs and their split are described in
-Bingen-SCL Reference Model, section 7.
+only by the type move in bng_pkg, bng_sc_order, bng_crc_paths and bng_sc_leaf,
+shown equal to it outside the tree (section 6). The runs and their split are
+described in Bingen-SCL Reference Model, section 7.
 
 | Target | Required | Measured | Make target |
 |--------|----------|----------|-------------|
@@ -232,7 +232,7 @@ weakness found by a test or by reasoning.
 | HALT against bursts started | No port shows which bursts the DMA had started by the HALT access cycle, so halt_pressure checks that at most four bursts start after it and none while HALT is set. |
 | Top-level checks by rule | The cycle at which a decode ends is not predicted, so detections within an occasion are compared as a set, the dispatch rule is checked on each core's order, and an abandoned occasion's end record is checked against every split of the job order that the rule allows. |
 | Two cores completing in one cycle | both_finish (ue) and scan_both_finish (scan) make two detecting decodes end in the same cycle and check the ring order. The case is found from the core result valids inside bng_top, because no port shows it, and each test holds only the payload pairs found to reach it on this RTL, so a change of decode or rate-recovery timing can leave the case unreached, which fails the test. |
-| House-style proofs outside the tree | The enums, structs, registered _o outputs and literal widths that the release review found were changed (Bingen-SCL Design Review, section 7), the last of them in bng_sc_order and bng_crc_paths. Each change was proved equal to the earlier logic outside the tree, with Yosys's equiv passes and eqy per unit (bng_sched in both builds with its enumerators and end queue, bng_ratrec with bng_ratrec_code, bng_regs, bng_sc_ctrl, bng_sc_label, bng_list, bng_chanbuf, bng_crc, bng_crc_queue, bng_sc_order, and bng_crc_paths in both builds), which lets the layouts made from the earlier RTL stand. No make target repeats these proofs. |
+| House-style proofs outside the tree | The enums, structs, registered _o outputs and literal widths that the release review found were changed (Bingen-SCL Design Review, section 7), the last of them in bng_sc_order and bng_crc_paths. Each change was proved equal to the earlier logic outside the tree, with Yosys's equiv passes and eqy per unit (bng_sched in both builds with its enumerators and end queue, bng_ratrec with bng_ratrec_code, bng_regs, bng_sc_ctrl, bng_sc_label, bng_list, bng_chanbuf, bng_crc, bng_crc_queue, bng_sc_order, and bng_crc_paths in both builds), which lets the layouts made from the earlier RTL stand. bng_sc_leaf, whose magnitude width now comes from bng_pkg's LLR_MAG_W as bng_sc_order's does, was instead elaborated by Yosys before and after the change, and the two outputs are byte for byte the same. No make target repeats these proofs. |
 | Mutant M42 open | M42 changes a check in bng_sched_scan that is redundant in every reachable state, so no test can catch it, and eqy cannot prove a fault equivalent that needs the reachable states. It is reported as open by `make mutants` without failing the run (Bingen-SCL Test Plan, section 7). |
 | Counter preset in every top-level build | counter_saturate writes a counter register of bng_regs through a hierarchical reference, so every top-level build carries that write, and Verilator reports the register as written by two processes (MULTIDRIVEN, a warning). The RTL is unchanged, but the compiled model is not the one without the write. |
 | CRC queue depth | `make formal` proves that the walk keeps every leaf two cycles further from the previous one than bng_crc_queue requires (crc_walk), and that at the walk's spacing at most 3 of the 6 queue entries are used, by leaves of at most 5 of the 6 bits an entry holds (crc_queue). The queue proof assumes the bound on visits per leaf of the constant interleaver table, which is asserted in every simulation but not proved, and it shows depth and width only, not order or completeness (Bingen-SCL Test Plan, section 6.5). |
