@@ -310,9 +310,11 @@ mkdir -p "$out"
 rm -f "$out"/*.result
 
 # Every copy starts from one snapshot, so edits to the tree during the run
-# do not reach some copies and miss others.
-rsync -a --delete --exclude=/.git --exclude=/build --exclude=/model/build --exclude=/model/bng_model \
-  ./ "$snapshot/"
+# do not reach some copies and miss others. The build folder is left out
+# under any name, because the snapshot lies inside it.
+build_folder=$(realpath -m --relative-to=. "$main_build")
+rsync -a --delete --exclude=/.git --exclude=/build --exclude="/$build_folder" --exclude=/model/build \
+  --exclude=/model/bng_model ./ "$snapshot/"
 
 echo "mutants: ${#to_run[@]} to run, $jobs at a time, seed $seed, copies in $out"
 
