@@ -31,6 +31,7 @@ rtl/bng_sc.sv
 
 // Metrics, selection and partial sums
 rtl/bng_list_sort.sv
+rtl/bng_psum_slot.sv
 rtl/bng_psum.sv
 rtl/bng_list.sv
 

@@ -47,6 +47,7 @@ rtl/bng_sc_order.sv
 rtl/bng_sc_leaf.sv
 rtl/bng_sc.sv
 rtl/bng_list_sort.sv
+rtl/bng_psum_slot.sv
 rtl/bng_psum.sv
 rtl/bng_list.sv
 rtl/bng_crc_table.sv
