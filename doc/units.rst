@@ -49,8 +49,9 @@ bng_ratrec        bng_ratrec_code, bng_ratrec_combine, bng_ratrec_deint,
 bng_core          bng_chanbuf (bng_chanbuf_llr, bng_chanbuf_setup with
                   bng_sc_label), bng_sc (bng_sc_ctrl, bng_sc_lanes with
                   bng_sc_lane_copy and bng_sc_lane_fg, bng_sc_leaf with
-                  bng_sc_reduce and bng_sc_order), bng_list (bng_list_sort,
-                  bng_psum), bng_crc (bng_crc_queue, bng_crc_table,
+                  bng_sc_reduce (bng_sc_reduce_path per path) and
+                  bng_sc_order), bng_list (bng_list_sort, bng_psum with
+                  bng_psum_slot per path), bng_crc (bng_crc_queue, bng_crc_table,
                   bng_crc_paths), and bng_rntirec in the scan build
 bng_dma           bng_dma_format, bng_fifo
 ================  ==============================================================

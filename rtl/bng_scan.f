@@ -43,6 +43,7 @@ rtl/bng_sc_ctrl.sv
 rtl/bng_sc_lane_copy.sv
 rtl/bng_sc_lane_fg.sv
 rtl/bng_sc_lanes.sv
+rtl/bng_sc_reduce_path.sv
 rtl/bng_sc_reduce.sv
 rtl/bng_sc_order.sv
 rtl/bng_sc_leaf.sv

@@ -32,7 +32,8 @@ MUTANT_UNITS := bng_sc bng_list bng_crc bng_core bng_ingress bng_ratrec bng_sche
 # Files of each unit. FILE=TEST sends that file's rows to another test.
 MUTANT_FILES_bng_sc      := rtl/bng_sc.sv rtl/bng_sc_ctrl.sv rtl/bng_sc_lanes.sv rtl/bng_sc_lane_copy.sv \
                             rtl/bng_sc_lane_fg.sv rtl/bng_sc_leaf.sv \
-                            rtl/bng_sc_label.sv rtl/bng_sc_order.sv rtl/bng_sc_reduce.sv
+                            rtl/bng_sc_label.sv rtl/bng_sc_order.sv rtl/bng_sc_reduce.sv \
+                            rtl/bng_sc_reduce_path.sv
 MUTANT_FILES_bng_list    := rtl/bng_list.sv rtl/bng_psum.sv rtl/bng_psum_slot.sv \
                             rtl/bng_list_sort.sv=test-list-sort
 MUTANT_FILES_bng_crc     := rtl/bng_crc.sv rtl/bng_crc_table.sv rtl/bng_crc_queue.sv \
