@@ -33,13 +33,38 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE         =
 export ABC_CLOCK_PERIOD_IN_PS = $(shell sed -n 's/^set period *//p' $(SDC_FILE))
 
-# Constant tables read as ROMs
-# Yosys infers two constant tables of bng_crc as memories, the syndrome seeds
-# (256 x 24) and the interleaver walk of bng_crc_table (64 x 156), and the
-# flow refuses a memory above 4,096 bits. Being constant, they map to logic,
-# as in make synth, so the limit is raised to the larger table.
-ifeq ($(BNG_UNIT),bng_crc)
-export SYNTH_MEMORY_MAX_BITS = 9984
+# Arrays the flow reads as memories
+# The flow refuses a memory above 4,096 bits. Yosys infers four arrays of these
+# units as memories, none of which is a RAM: the syndrome seeds (256 x 24) and
+# interleaver walk (64 x 156) of bng_crc are constant tables, and the channel
+# LLRs (2 x 4,096) and node labels (2 x 3,069) of the channel buffers are
+# registers read whole in every cycle. All of them map to logic and flops, as
+# in make synth, so the limit of each unit is raised to its largest array.
+BNG_MEMORY_BITS = bng_crc:9984 bng_chanbuf_llr:8192 bng_chanbuf_setup:6138
+
+ifneq ($(filter $(BNG_UNIT):%,$(BNG_MEMORY_BITS)),)
+export SYNTH_MEMORY_MAX_BITS = $(patsubst $(BNG_UNIT):%,%,$(filter $(BNG_UNIT):%,$(BNG_MEMORY_BITS)))
+endif
+
+# ----------------------------------------------------------------------------
+# Shells
+# ----------------------------------------------------------------------------
+
+# A parent's own logic is laid out as a shell. Its sub-units, listed below per
+# parent, are black boxes whose pins syn/pnr_shell.tcl turns into ports of the
+# parent, so the nets between them get the SDC's port budgets. bng_core and
+# bng_psum hold no logic of their own and have no shell.
+BNG_SHELL.bng_top       = bng_regs bng_ingress bng_sched bng_ratrec bng_core bng_dma
+BNG_SHELL.bng_sc        = bng_sc_ctrl bng_sc_lanes bng_sc_leaf
+BNG_SHELL.bng_sc_lanes  = bng_sc_lane_copy bng_sc_lane_fg
+BNG_SHELL.bng_sc_leaf   = bng_sc_reduce bng_sc_order
+BNG_SHELL.bng_sc_reduce = bng_sc_reduce_path
+BNG_SHELL.bng_list      = bng_list_sort bng_psum
+BNG_SHELL.bng_chanbuf   = bng_chanbuf_llr bng_chanbuf_setup
+
+ifneq ($(BNG_SHELL.$(BNG_UNIT)),)
+export SYNTH_BLACKBOXES       = $(BNG_SHELL.$(BNG_UNIT))
+export SYNTH_CANONICALIZE_TCL = $(BNG_ROOT)/syn/pnr_shell.tcl
 endif
 
 # ----------------------------------------------------------------------------
@@ -77,12 +102,32 @@ export CORE_ASPECT_RATIO      = 1
 # These get a die with no more than about ten pins per micron of perimeter.
 # At 19 pins per micron the router still had seven violations in bng_sc_ctrl
 # after eight iterations.
-BNG_PIN_UTILIZATION = bng_sc_ctrl:10 bng_sc_lane_fg:5 bng_sc_order:20
+BNG_PIN_UTILIZATION = bng_sc_ctrl:10 bng_sc_lane_fg:5 bng_sc_order:20 bng_psum_slot:8 bng_sc_lanes:5 bng_sc_leaf:18
 
 ifneq ($(filter $(BNG_UNIT):%,$(BNG_PIN_UTILIZATION)),)
 export CORE_UTILIZATION = $(patsubst $(BNG_UNIT):%,%,$(filter $(BNG_UNIT):%,$(BNG_PIN_UTILIZATION)))
 endif
 export PLACE_DENSITY_LB_ADDON = 0.20
+
+# Units whose wiring, not their pins, sets the area
+# The deinterleaver of bng_ratrec picks 16 of 512 combined LLRs per channel
+# word. At 40 percent the first pass of the detailed router left 14,113
+# violations in it, so the unit gets more room and a lower placement density.
+BNG_ROUTE_UTILIZATION = bng_ratrec:30
+
+ifneq ($(filter $(BNG_UNIT):%,$(BNG_ROUTE_UTILIZATION)),)
+export CORE_UTILIZATION       = $(patsubst $(BNG_UNIT):%,%,$(filter $(BNG_UNIT):%,$(BNG_ROUTE_UTILIZATION)))
+export PLACE_DENSITY_LB_ADDON = 0.10
+endif
+
+# Shells of a few cells
+# At 40 percent the die of bng_sc, whose own logic is a 4-bit decrement, is
+# 1.1 um wide, too narrow for the M6 straps of the power grid.
+BNG_SMALL_UTILIZATION = bng_sc:10
+
+ifneq ($(filter $(BNG_UNIT):%,$(BNG_SMALL_UTILIZATION)),)
+export CORE_UTILIZATION = $(patsubst $(BNG_UNIT):%,%,$(filter $(BNG_UNIT):%,$(BNG_SMALL_UTILIZATION)))
+endif
 
 # Pins on two layer pairs
 # A unit alone has far more ports than its area gives room for at the default
